@@ -1,0 +1,325 @@
+=====================================
+Nasturtium-LSU Microarchitecture
+=====================================
+
+1. Design
+=========
+
+Nasturtium-LSU is the load-store unit of a two-thread RV64 core. It holds a
+64-entry load queue (LQ) and a 48-entry store queue (SQ) shared by both
+threads, issues loads to two load pipes, resolves store addresses in one
+store-address pipe and drains committed stores to the L1 data cache.
+Store-to-load forwarding follows the store-vector scheme of "A Scalable Low
+Power Store Queue for Large Instruction Window Processors" (Sections 2.1 and
+3). A predictor indexed by PC and thread gives each load a store-distance
+vector at dispatch. The vector becomes the load's row in the load scheduling
+matrix (LSM) and a one-hot forwarding prediction (FP). At issue a load reads
+exactly one SQ entry through its FP and makes one address comparison. There
+is no SQ address CAM. Ordering is guaranteed by two LQ searches per store that
+apply the forwarding-store-tag rule of the same paper (Section 3).
+
+The block runs on one clock with one active-low asynchronous reset, which is
+released synchronously by ``nas_rst_sync``. Every unit is reset by the
+synchronized reset.
+
+2. Units
+========
+
+The top ``nas_lsu`` holds the units in the following table and only wires
+between them.
+
+=================  ==========================================================
+Unit               Contents
+=================  ==========================================================
+``nas_alloc``      LQ and SQ free lists, per-thread counts and tags, dispatch
+                   acceptance and response, commit matching, registered
+                   flush and reclamation
+``nas_pred``       Predictor table (two copies behind ``nas_pred_ram``), PC
+                   and thread hash, valid flops, epoch timer, FP distance,
+                   rotation, LSM row and FP generation, training
+``nas_csr``        Register port, control and epoch registers, counters
+``nas_lsm``        64 x 48 scheduling matrix, load age matrix, ready and
+                   oldest-ready select per pipe with thread round robin
+``nas_lq``         LQ entries, issue read ports, ordering checker
+                   (resolution and pre-commit searches, recheck marks),
+                   coherence search, ordering-flush requests, training
+                   requests
+``nas_ldpipe``     Load AG, issue stages c1 to c4, L1 request, FP read and
+                   single compare, merge, alignment, writeback (two
+                   instances, ``PIPE_ID`` 0 and 1)
+``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
+                   completion, pre-commit search order, commit marking,
+                   drain, searched-store filter
+``nas_amo``        LR/SC, AMO and FENCE sequencing, drain and completion
+                   port ownership
+=================  ==========================================================
+
+3. Common rules
+===============
+
+3.1 Tags
+--------
+
+Each thread numbers its loads and stores with 7-bit tags (a 6-bit index and a
+wrap bit) that count up at allocation. Tag ``a`` is older than tag ``b`` of
+the same thread when ``(a - b) mod 128`` is 64 or more. A load carries its
+*store tail*, the tag that the next store of its thread would have received
+when the load was allocated, so a store ``s`` is older than a load ``l``
+exactly when ``s`` is older than the load's store tail. ROB tags are 8 bits
+and are compared the same way within a thread, with 256 in place of 128.
+
+3.2 Registered flush
+--------------------
+
+``nas_alloc`` registers the flush port. In the cycle after the flush
+(``alloc_flush_f1``), every unit cancels the ops of that thread whose ROB tag
+equals the flush tag or is younger: LQ and SQ entries assert their bit in
+``lq_flush_kill`` and ``sq_flush_kill`` and clear their valid flop at the end
+of that cycle, in-flight loads and pending searches, completions and training
+of those ops are dropped, and no port names them from that cycle on.
+Committed stores are never killed. ``nas_alloc`` returns the killed entries
+to its free lists and rolls the thread's tails back in the same cycle.
+
+3.3 Dispatch stages
+-------------------
+
+In D0 ``nas_alloc`` accepts up to two ops (``alloc_accept_d0``), takes free
+entries and tags, and the LQ and SQ write the new entries at the end of D0.
+``nas_pred`` presents each load's hash to its table copy in D0 (slot 0 reads
+copy 0, slot 1 copy 1), reads the word in D1, and writes the LSM row and FP in
+D2 (``pred_row_wr_d2``). A load is not ready before its row is written.
+
+3.4 Issue stages
+----------------
+
+The issue stages follow one load selected in c0.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+c0     ``nas_lsm`` selects the oldest ready load per pipe (``lsm_sel_c0``),
+       and the LQ marks it issued and forward-pending at the end of c0
+c1     LQ read through the registered grant (``lsm_grant_c1``), L1 request,
+       filter read, FP registered
+c2     SQ entry read through the FP, one address comparison, forward
+       outcome to the LQ (``ldp_fwd_*_c2``)
+c3     L1 response, outcome to the LQ (``ldp_res_*_c3``), merge, shift and
+       sign extension, registered for writeback
+c4     Writeback port
+=====  ======================================================================
+
+4. Interfaces between units
+===========================
+
+Signals are listed by their producer. Vectors over entries are indexed by the
+physical entry number. Vectors over slots or pipes are packed, slot or pipe
+``n`` at ``[n*W +: W]``.
+
+4.1 nas_alloc
+-------------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``alloc_accept_d0[s]``        Slot ``s`` is accepted this cycle (any kind)
+``alloc_lq_wr_d0[s]``         Slot ``s`` is a load and takes LQ entry
+                              ``alloc_lq_idx_d0[s]`` with load tag
+                              ``alloc_load_tag_d0[s]``
+``alloc_sq_wr_d0[s]``         Slot ``s`` is a store and takes SQ entry
+                              ``alloc_sq_idx_d0[s]``
+``alloc_store_tag_d0[s]``     A store's own tag, or a load's store tail. A
+                              store in slot 0 of the same thread is older than
+                              a load in slot 1.
+``alloc_store_count_d0[s]``   For a load, the number of older stores of its
+                              thread still in the SQ (at most 36)
+``alloc_lq_commit[s]``        LQ entry ``alloc_lq_commit_idx[s]`` commits and
+                              is freed at the end of the cycle
+``alloc_sq_commit``           SQ entry ``alloc_sq_commit_idx`` commits (at most
+                              one store per cycle)
+``alloc_sq_head_tag[t]``      Tag of the oldest store of thread ``t`` still in
+                              the SQ, or its store tail when it has none
+``alloc_flush_*_f1``          Registered flush (Section 3.2)
+``alloc_hold_ack``            No dispatch is accepted in this cycle because
+                              ``pred_hold_req`` held both threads' ready low
+============================  ===============================================
+
+Ready is a flop per thread. It is high only when the thread can take two more
+loads and two more stores within its share (Section 5), so any two ops
+accepted in one cycle fit. It is low in the cycle after a flush of the
+thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
+thread is low. LR, SC, AMO and FENCE take no LQ or SQ entry in this release.
+
+Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
+oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
+uncommitted store if its ROB tag is ``r``, and otherwise does nothing (a
+fence or an op without an entry). Two slots of one thread commit in slot
+order.
+
+4.2 nas_pred
+------------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``pred_hash_d0[s]``           Predictor index of slot ``s`` (hash of PC and
+                              thread), stored in the LQ entry for training
+``pred_row_wr_d2[s]``         Writes LSM row ``pred_row_d2[s]`` and one-hot
+                              FP ``pred_fp_d2[s]`` (zero or one bit) of LQ
+                              entry ``pred_row_lq_idx_d2[s]``
+``pred_hold_req``             Asks ``nas_alloc`` to hold dispatch so that the
+                              table can be trained. The table is accessed for
+                              training only in cycles with ``alloc_hold_ack``.
+``pred_train_ready``          A training request is taken this cycle
+``pred_epoch_count``          Number of epoch bumps since reset
+============================  ===============================================
+
+The row holds bit ``e`` for every SQ entry ``e`` that is valid, of the load's
+thread, older than the load, not completed, and whose distance
+``(store tail - 1 - tag) mod 64`` is a set bit of the vector. The FP is the
+entry at the FP distance, the lowest set vector bit below
+``alloc_store_count_d0``, when that entry is still valid with the expected
+tag. An FP may point to a completed store. Row writes to an entry killed in
+the same cycle are ignored by the LQ and LSM.
+
+4.3 nas_lsm
+-----------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``lsm_sel_c0[p]``             One-hot over 64 LQ entries, the load selected
+                              for pipe ``p`` this cycle (combinational), valid
+                              with ``lsm_sel_valid_c0[p]``
+``lsm_grant_c1[p]``           ``lsm_sel_c0[p]`` registered
+``lsm_older``                 Age matrix, bit ``i*64 + j`` set when entry
+                              ``j`` is a valid load of the same thread older
+                              than entry ``i``
+============================  ===============================================
+
+A load is ready when ``lq_issue_ok`` is set and its row has no bit left. Pipe
+``p`` serves LQ entries with index parity ``p``. A column is cleared in every
+cycle in which its SQ entry is not valid or is completed. The clear takes
+priority over a row write in the same cycle.
+
+4.4 nas_lq
+----------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``lq_valid``, ``lq_thread``,  Per-entry state for allocation, age and the
+``lq_rob_tag``, ``lq_size``   AG check
+``lq_flush_kill``             Entries killed by the registered flush
+``lq_issue_ok``               Entry is valid, its row is written, its address
+                              (or trap) is present, and it is not issued,
+                              bound or waiting
+``lq_rd_*_c1[p]``             Fields of the entry granted to pipe ``p``, read
+                              through ``lsm_grant_c1[p]``. ``lq_rd_valid_c1``
+                              is low when the entry was killed.
+``lq_psearch_done``           The pre-commit search of store
+                              ``lq_psearch_done_tag`` of thread
+                              ``lq_psearch_done_thread`` has reported, recheck
+                              marks included: any violation it found is
+                              already on ``ordf_valid``
+``lq_train_*``                Training request (thread, predictor index,
+                              distance), held until ``pred_train_ready``
+============================  ===============================================
+
+4.5 nas_ldpipe
+--------------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``ldp_ag_wr_a2``              Writes address, byte mask and trap of LQ entry
+                              ``ldp_ag_idx_a2``. Only sent when the entry is
+                              still allocated to the operand's thread and ROB
+                              tag.
+``ldp_filt_*_c1``             Filter read (thread, 8-byte word address)
+``ldp_fp_c2``                 One-hot FP of the load in c2 (zero when none)
+``ldp_fwd_*_c2``              Forward outcome of LQ entry ``ldp_fwd_idx_c2``:
+                              ``ldp_fwd_hit_c2`` when it forwards in full from
+                              the store with tag ``ldp_fwd_tag_c2``
+``ldp_res_*_c3``              Outcome of LQ entry ``ldp_res_idx_c3``, one of
+                              ``RES_BOUND`` (value fixed, written back in c4),
+                              ``RES_TRAP``, ``RES_MISS`` (waits for the fill
+                              of ``ldp_res_mshr_c3``), ``RES_REPLAY`` (retries
+                              after ``REPLAY_DELAY`` cycles),
+                              ``RES_WAIT_STORE`` and ``RES_WAIT_DRAIN`` (wait
+                              until ``alloc_sq_head_tag`` of the thread is not
+                              older than ``ldp_res_wait_tag_c3``)
+``ldp_sq_cmp_event``          One SQ address comparison made this cycle
+``ldp_fwd_event``             One load forwarded this cycle
+============================  ===============================================
+
+4.6 nas_sq
+----------
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``sq_valid``, ``sq_thread``,  Per-entry state for rows, columns, FP checks and
+``sq_tag``, ``sq_completed``, allocation
+``sq_rob_tag``
+``sq_fp_*_c2[p]``             Fields of the entry named by ``ldp_fp_c2[p]``,
+                              read by an AND-OR over the one-hot with no
+                              decoder: valid, thread, tag, word address, byte
+                              mask, byte-lane data, completed, searched
+``sq_filt_cnt_c2[p]``         Filter count of the bucket read in c1
+``sq_search_ptr[t]``          Tag of the next store of thread ``t`` to be
+                              pre-commit searched
+``sq_rsearch_*``              Resolution search (thread, tag, word address,
+                              byte mask), one cycle after the address write
+``sq_psearch_*``              Pre-commit search, in program order per thread
+``sq_dr_*``                   Drain request towards ``nas_amo``
+``sq_free``                   SQ entry ``sq_free_idx`` of ``sq_free_thread``
+                              is freed (drain ack)
+``sq_cmpl_*``                 Completion offer (stores, traps), valid until
+                              ``amo_sq_cmpl_ready``
+============================  ===============================================
+
+4.7 nas_amo
+-----------
+
+``nas_amo`` owns the L1 drain port and the completion port. It passes SQ
+drains to the L1 and returns their responses on ``amo_dr_resp_*``. It merges
+SQ completions with its own. In this release LR, SC, AMO and FENCE ops are
+accepted and reported on the completion port with an illegal-instruction
+trap. ``amo_disp_ready`` is low for a thread while ``nas_amo`` cannot take
+two more such ops.
+
+5. Allocation
+=============
+
+Each thread is guaranteed 16 LQ and 12 SQ entries, and the remaining 32 LQ
+and 24 SQ entries form a shared pool. A thread may take an entry while its
+count is below its minimum, or while the pool has room beyond the other
+thread's unused minimum. The pool check is done for two entries in advance,
+so ready stays a flop. LQ entries are taken so that each thread alternates
+index parity, which balances the two pipes.
+
+6. Ordering
+===========
+
+A store searches the LQ twice, once one cycle after its address is written
+(resolution) and once before it is reported complete (pre-commit, in program
+order per thread, at most ``SEARCH_AHEAD`` stores ahead of the oldest
+uncommitted store). A load is flagged by a search when it is valid, of the
+same thread, younger than the store, issued, overlaps the store's bytes in
+the same 8-byte word, and its saved forwarding-store tag is invalid or older
+than the store's tag. A search that hits a load between c0 and the end of c2
+leaves a recheck mark holding the youngest such store tag, and the mark turns
+into a flag at c2 unless the load forwarded from that store or a younger one.
+The oldest flagged load of each thread is offered as an ordering-flush
+request, and the predictor is trained with the distance from the load's
+store tail to the store.
+
+Loads that issue after a store's pre-commit search and before its drain are
+covered by the searched-store filter of the thread, a counter per bucket of
+a hash of the 8-byte word address. A store is counted from its pre-commit
+search until its drain ack or its flush. A load that reads a non-zero count
+while older stores of its thread are still in the SQ waits until
+``alloc_sq_head_tag`` reaches the smaller of its store tail and the search
+pointer, then re-issues. A load that forwarded in full does not wait when its
+store is not yet searched, or when the count is one and its store is
+searched.

@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/nas_rst_sync.v
+rtl/nas_pred_ram.v
+rtl/nas_alloc.v
+rtl/nas_pred.v
+rtl/nas_csr.v
+rtl/nas_lsm.v
+rtl/nas_lq.v
+rtl/nas_ldpipe.v
+rtl/nas_sq.v
+rtl/nas_amo.v
+rtl/nas_lsu.v

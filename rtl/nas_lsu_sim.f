@@ -1,0 +1,2 @@
+-f rtl/nas_lsu.f
+rtl/sim/fakeram7_2048x39.v
