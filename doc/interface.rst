@@ -1,0 +1,506 @@
+==========================================
+Nasturtium-LSU Interface Specification
+==========================================
+
+1. Overview
+===========
+
+Nasturtium-LSU (``nas_lsu``) is the load-store unit of a two-thread RV64 core
+under the RISC-V weak memory model (RVWMO). It takes up to two memory ops per
+cycle from dispatch, receives their operands out of order, executes loads on
+two load pipes and store addresses on one store-address pipe, writes load
+values back, reports store completion, and drains committed stores to the L1
+data cache in program order per thread. Store-to-load forwarding is steered
+by a learned predictor. A load whose predicted store was wrong is detected by
+the block and reported to the ROB as an ordering-flush request.
+
+All neighbours are inside the core: dispatch and the ROB, the L1 data cache,
+and a register port. This document specifies what is seen at the ports of
+``nas_lsu``. It is complete enough to build a reference model and tests from.
+
+The sizes in the following table are fixed.
+
+=======================================  =====================================
+Item                                     Value
+=======================================  =====================================
+Threads                                  2
+Load queue (LQ) entries                  64, at least 16 per thread
+Store queue (SQ) entries                 48, at least 12 per thread
+Loads or stores held by one thread       at most 48 loads, at most 36 stores
+Dispatch slots, commit slots             2, 2
+Load pipes, store-address pipes          2, 1
+Physical address                         56 bits
+Data path                                64 bits (8-byte word)
+L1 line                                  64 bytes
+ROB tag                                  8 bits, compared within a thread
+MSHR id                                  4 bits
+=======================================  =====================================
+
+2. Clock and reset
+==================
+
+The block has one clock ``clk`` (400 MHz) and one active-low reset
+``rst_n``, asserted asynchronously. Internally the release of ``rst_n`` is
+synchronized by two flops, so the block leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises.
+
+While the block is in reset, no port accepts a transfer and every valid and
+ready output is low: ``disp_ready``, ``disp_resp_valid``, ``wb_valid``,
+``cmpl_valid``, ``ordf_valid``, ``l1ld_req_valid``, ``l1dr_req_valid``,
+``reg_req_ready`` and ``reg_resp_valid``. Inputs received in reset have no
+effect. ``disp_ready`` and ``reg_req_ready`` rise in the third cycle after
+``rst_n`` rises (counting the first rising edge with ``rst_n`` high as edge
+one, they are high after edge three). The first cycle in which they are high
+accepts a dispatch or a register request like any later cycle.
+
+After reset the queues are empty, the predictor holds no valid entry, all
+counters are zero and the registers hold their reset values. The contents of
+the predictor's SRAM are never used after reset.
+
+3. Conventions
+==============
+
+Multi-slot ports are packed vectors. Slot or pipe ``n`` of a field ``W`` bits
+wide is ``[n*W +: W]``. A single-bit field per slot is bit ``n``.
+
+ROB tags are 8-bit counters per thread. Tag ``a`` is older than tag ``b`` of
+the same thread when ``(a - b) mod 256`` is 128 or more. "Younger or equal"
+means not older.
+
+Op kinds on ``disp_kind`` are: 0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 FENCE.
+Sizes on ``disp_size`` are log2 of the byte count (0 byte, 1 half, 2 word,
+3 double). An access of size ``n`` must be aligned to ``2**n`` bytes.
+
+Trap causes use the RISC-V exception codes in the following table.
+
+=====  ======================================================================
+Code   Use
+=====  ======================================================================
+2      Illegal instruction (LR, SC, AMO and FENCE in this release)
+4      Load address misaligned
+5      Load access fault (any of address bits 63 to 56 set)
+6      Store address misaligned
+7      Store access fault (any of address bits 63 to 56 set)
+=====  ======================================================================
+
+4. Ports
+========
+
+4.1 Dispatch
+------------
+
+The dispatch port carries up to two ops per cycle. Each slot has its own
+thread. When both slots are of one thread, slot 0 is the older op.
+
+=======================  ===  =======  ======================================
+Port                     Dir  Width    Meaning
+=======================  ===  =======  ======================================
+``disp_valid``           in   2        Slot holds an op
+``disp_thread``          in   2x1      Thread of the op
+``disp_kind``            in   2x3      Op kind
+``disp_size``            in   2x2      Access size
+``disp_signed``          in   2x1      Load value is sign-extended
+``disp_pc``              in   2x64     PC of the op
+``disp_rob_tag``         in   2x8      ROB tag of the op
+``disp_amo_op``          in   2x4      AMO operation (unused in this release)
+``disp_aq``, ``disp_rl`` in   2x1      Acquire and release bits (unused)
+``disp_fence_pred``      in   2x4      FENCE predecessor set {I,O,R,W}
+``disp_fence_succ``      in   2x4      FENCE successor set {I,O,R,W}
+``disp_ready``           out  2x1      Per thread: ops of the thread are
+                                       accepted this cycle
+``disp_resp_valid``      out  2        Slot was accepted in the previous
+                                       cycle
+``disp_resp_lq_idx``     out  2x6      LQ index of an accepted load
+``disp_resp_sq_idx``     out  2x6      SQ index of an accepted store
+=======================  ===  =======  ======================================
+
+A slot is accepted when ``disp_valid`` is set and ``disp_ready`` of its
+thread is high, unless a flush of the same thread is presented on the flush
+port in the same cycle. In that case the op is dropped, is not answered on
+``disp_resp_valid``, and must be dispatched again after the flush. Ready is a
+flop output. When ready of a thread is high, any two ops of that thread, or
+one op of each thread with both ready, are accepted together. A thread whose
+share is full never holds back the other thread.
+
+``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
+thread ``t``, and for a few cycles while the predictor is trained (both
+threads). Dispatch must not depend on ready rising at a given time.
+
+``disp_resp_valid[s]`` is high in the cycle after slot ``s`` was accepted.
+For a load it carries the LQ index, for a store the SQ index. The index is
+used on the operand ports. LR, SC, AMO and FENCE ops take no queue entry in
+this release and their index fields are zero.
+
+4.2 Load operands
+-----------------
+
+Two load-operand ports deliver the base register value and immediate of
+loads, in any order and at any time after the dispatch response, once per
+load. Either port may carry any LQ index, but the two ports must not carry
+the same index in one cycle. There is no backpressure.
+
+=================  ===  =======  ============================================
+Port               Dir  Width    Meaning
+=================  ===  =======  ============================================
+``ldop_valid``     in   2        Operand transfer
+``ldop_lq_idx``    in   2x6      LQ index from the dispatch response
+``ldop_thread``    in   2x1      Thread of the load
+``ldop_rob_tag``   in   2x8      ROB tag of the load
+``ldop_base``      in   2x64     Base register value
+``ldop_imm``       in   2x12     Immediate, sign-extended to 64 bits
+=================  ===  =======  ============================================
+
+The address is ``base + imm``. A transfer whose LQ entry is not allocated to
+a load of that thread and ROB tag is dropped. This covers operands of a
+flushed load that were already in flight. Operands of a flushed op may arrive
+in any later cycle, as long as the same thread has not dispatched a new op
+with the same ROB tag into the same entry.
+
+4.3 Store operands and store data
+---------------------------------
+
+One store-operand port and one store-data port deliver the address operands
+and the data of stores, independently and in either order, once per store.
+
+===================  ===  ======  ============================================
+Port                 Dir  Width   Meaning
+===================  ===  ======  ============================================
+``stop_valid``       in   1       Address operand transfer
+``stop_sq_idx``      in   6       SQ index from the dispatch response
+``stop_thread``      in   1       Thread of the store
+``stop_rob_tag``     in   8       ROB tag of the store
+``stop_base``        in   64      Base register value
+``stop_imm``         in   12      Immediate, sign-extended
+``stdata_valid``     in   1       Data transfer
+``stdata_sq_idx``    in   6       SQ index
+``stdata_thread``    in   1       Thread
+``stdata_rob_tag``   in   8       ROB tag
+``stdata_data``      in   64      Register value. The low ``2**size`` bytes
+                                  are stored.
+===================  ===  ======  ============================================
+
+The drop rule of the load operands applies to both ports.
+
+4.4 Load writeback
+------------------
+
+Each load pipe has a writeback port. A load writes back exactly once per
+execution, either its value or a trap.
+
+=================  ===  =======  ============================================
+Port               Dir  Width    Meaning
+=================  ===  =======  ============================================
+``wb_valid``       out  2        Writeback
+``wb_thread``      out  2x1      Thread
+``wb_rob_tag``     out  2x8      ROB tag of the load
+``wb_data``        out  2x64     Value, sign- or zero-extended from its size
+``wb_trap``        out  2x1      The load traps, ``wb_data`` is zero
+``wb_cause``       out  2x4      Trap cause
+=================  ===  =======  ============================================
+
+A load is complete when it writes back. The value written back is final
+unless the block later requests an ordering flush for the load, in which case
+the ROB flushes it and the load executes again.
+
+4.5 Completion
+--------------
+
+The completion port reports stores, their traps, and in this release the
+illegal-instruction traps of LR, SC, AMO and FENCE. There is no
+backpressure. Ops wait in the block until the port is free.
+
+=================  ===  =====  ==============================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================
+``cmpl_valid``     out  1      Completion
+``cmpl_thread``    out  1      Thread
+``cmpl_rob_tag``   out  8      ROB tag
+``cmpl_trap``      out  1      The op traps
+``cmpl_cause``     out  4      Trap cause
+``cmpl_data``      out  64     Result (zero for stores and traps)
+=================  ===  =====  ==============================================
+
+A store is reported once its address and data are present and its
+pre-commit ordering check has finished. Any ordering-flush request caused by
+the store is raised no later than the cycle in which the store is reported.
+The ROB must not commit a store before it is reported.
+
+4.6 ROB head, commit and flush
+------------------------------
+
+================  ===  =====  ===============================================
+Port              Dir  Width  Meaning
+================  ===  =====  ===============================================
+``head_valid``    in   2x1    Per thread: the ROB head is valid
+``head_rob_tag``  in   2x8    Per thread: ROB tag at the head
+``cmt_valid``     in   2      Commit slot
+``cmt_thread``    in   2x1    Thread of the committed op
+``cmt_rob_tag``   in   2x8    ROB tag of the committed op
+``flush_valid``   in   1      Flush
+``flush_thread``  in   1      Thread to flush
+``flush_rob_tag`` in   8      First ROB tag to remove
+================  ===  =====  ===============================================
+
+The ROB commits memory ops of each thread in program order, at most two per
+cycle and at most one store per cycle. A commit slot names the thread's
+oldest uncommitted memory op. If both slots name one thread, slot 0 is the
+older. A load may be committed only after its writeback, and a store only
+after its completion. Committing a FENCE, or an op the block answered with a
+trap, is not allowed. ``head_valid`` and ``head_rob_tag`` are unused in this
+release.
+
+A flush removes every uncommitted op of the thread whose ROB tag equals the
+flush tag or is younger. Flushed ops produce no writeback, completion or
+ordering-flush request from the cycle after the flush on. Their LQ and SQ
+entries are free again two cycles after the flush. Committed stores are never
+flushed and always drain. The ROB may flush at any time, including in the
+cycle of a transfer on any other port.
+
+4.7 Ordering-flush request
+--------------------------
+
+When the block finds that a load read a stale value, it asks the ROB to
+re-execute the load and everything younger of its thread.
+
+=================  ===  =====  ==============================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================
+``ordf_valid``     out  2x1    Per thread: a request is pending
+``ordf_rob_tag``   out  2x8    ROB tag of the oldest load to re-execute
+``ordf_ready``     in   2x1    The ROB takes the request
+=================  ===  =====  ==============================================
+
+A transfer is ``ordf_valid`` and ``ordf_ready`` high in the same cycle. Unlike
+an ordinary valid/ready channel, the tag may change to an older load while
+the request waits, and the request may drop when its load is flushed. The ROB
+answers a transfer with a flush of the thread from ``ordf_rob_tag`` or an
+older tag, in the cycle of the transfer or later. After a transfer, the
+request of the thread stays low until that flush has been received. While a
+request is valid, and from a transfer until its flush, the ROB commits
+neither the named load nor any younger op of the thread.
+
+4.8 L1 load ports
+-----------------
+
+Each load pipe has one L1 request port. A request is made in cycle ``t`` and
+answered in cycle ``t+2``.
+
+=====================  ===  ======  =========================================
+Port                   Dir  Width   Meaning
+=====================  ===  ======  =========================================
+``l1ld_req_valid``     out  2       Load request
+``l1ld_req_addr``      out  2x56    Physical address of the 8-byte word, bits
+                                    2 to 0 zero
+``l1ld_req_thread``    out  2x1     Thread of the load
+``l1ld_req_lock``      out  2x1     Locked load (zero in this release)
+``l1ld_resp_valid``    in   2       Response, exactly two cycles after each
+                                    request
+``l1ld_resp_status``   in   2x2     0 hit, 1 miss, 2 replay
+``l1ld_resp_data``     in   2x64    The 8-byte word, for a hit
+``l1ld_resp_mshr``     in   2x4     MSHR id, for a miss
+=====================  ===  ======  =========================================
+
+A hit returns the word as it is after every drain accepted before cycle
+``t``. The L1 may answer any request with a replay, for example when both
+ports address one bank in the same cycle. The block then retries the load
+three or more cycles later. A request whose load was flushed meanwhile is
+still answered, and the answer is ignored.
+
+A miss names an MSHR whose fill will be signalled later on the fill port.
+
+=================  ===  =====  ==============================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================
+``l1fill_valid``   in   1      Fill done
+``l1fill_mshr``    in   4      MSHR id
+=================  ===  =====  ==============================================
+
+A miss response never names an MSHR whose fill has already been signalled.
+A miss and a fill of the same MSHR in the same cycle leave the load ready to
+retry. After the fill the block retries the load, which may hit, miss again
+or replay.
+
+4.9 L1 drain
+------------
+
+Committed stores drain to the L1 in program order per thread.
+
+=====================  ===  =====  ==========================================
+Port                   Dir  Width  Meaning
+=====================  ===  =====  ==========================================
+``l1dr_req_valid``     out  1      Drain request
+``l1dr_req_ready``     in   1      The L1 accepts the request
+``l1dr_req_thread``    out  1      Thread of the store
+``l1dr_req_kind``      out  2      0 store, 1 SC, 2 unlocking write (only 0
+                                   in this release)
+``l1dr_req_addr``      out  56     Physical address of the 8-byte word, bits
+                                   2 to 0 zero
+``l1dr_req_data``      out  64     Data in byte lanes of the word
+``l1dr_req_mask``      out  8      Byte enables
+``l1dr_resp_valid``    in   1      Response, exactly two cycles after each
+                                   acceptance
+``l1dr_resp_status``   in   2      0 ack, 1 miss, 2 retry
+``l1dr_resp_mshr``     in   4      MSHR id, for a miss
+=====================  ===  =====  ==========================================
+
+The request follows valid/ready rules: once valid, it is held with the same
+payload until accepted, unless the thread is rewound by a response in the
+meantime. An ack means the write took place at acceptance. A miss or retry
+means it did not. After a miss or retry of thread ``t``, the L1 answers every
+later drain of ``t`` with retry until the refused store is sent again, and
+the block sends the refused store again: after a retry at once, after a miss
+once the fill of its MSHR is signalled. Drains are pipelined, so a new
+request may be sent before earlier ones are answered. When both threads have
+stores to drain, they take turns, and a thread that waits for a fill does not
+hold the port. A drain to a line that the L1 invalidates in the same or an
+earlier cycle gets a miss.
+
+4.10 L1 invalidation
+--------------------
+
+===================  ===  =====  ============================================
+Port                 Dir  Width  Meaning
+===================  ===  =====  ============================================
+``l1inv_valid``      in   1      The L1 loses a line (snoop or eviction)
+``l1inv_line``       in   50     Physical address bits 55 to 6 of the line
+===================  ===  =====  ============================================
+
+An invalidation may arrive in any cycle, at most one per cycle. The
+coherence rule of Section 5.3 applies to it.
+
+4.11 Register port
+------------------
+
+===================  ===  =====  ============================================
+Port                 Dir  Width  Meaning
+===================  ===  =====  ============================================
+``reg_req_valid``    in   1      Register request
+``reg_req_ready``    out  1      The request is accepted (a flop, high out
+                                 of reset)
+``reg_req_write``    in   1      Write, else read
+``reg_req_addr``     in   8      Byte offset, a multiple of 8
+``reg_req_wdata``    in   64     Write data
+``reg_resp_valid``   out  1      Response, one cycle after an accepted
+                                 request (reads and writes)
+``reg_resp_rdata``   out  64     Read data, zero for writes
+===================  ===  =====  ============================================
+
+5. Behaviour
+============
+
+5.1 Load values
+---------------
+
+Every load that is committed returns, byte for byte, the value of the
+youngest older store of its own thread to that byte, or where there is none,
+the value of memory. More exactly, for each byte: when that store had not
+been acknowledged on the drain port before the load's last L1 request, the
+byte is the store's. Otherwise it is the L1's byte as returned to that
+request, which includes every drain accepted before it. A load never returns
+data of the other thread's stores before they are written to the L1, and
+never forwards from another thread. Values written back for a load that is
+later flushed are not checked.
+
+The block may write back a load before older stores of the thread have their
+addresses. When such a store turns out to write bytes of the load, the block
+raises an ordering-flush request for the load (or an older load) before the
+store is reported on the completion port.
+
+5.2 Latency
+-----------
+
+The L1 request of a load is made one cycle after the load is selected for
+issue. A load that hits in the L1, or takes all its bytes from one older
+store of its thread, writes back three cycles after its L1 request, which is
+four cycles after its select. A load whose bytes are only partly written by
+the older store it reads waits until that store has drained and then
+executes again. A load that misses waits for its fill.
+
+Each load pipe makes at most one store-queue address comparison per cycle.
+
+5.3 Coherence
+-------------
+
+For each thread, an issued load to a line that is invalidated, or to a line
+that the other thread's drain writes, is executed again through an
+ordering-flush request when an older load of the same thread has not yet
+fixed its value and has either no address yet or an address in the same
+line.
+
+5.4 Threads
+-----------
+
+The 64 LQ and 48 SQ entries are shared. Each thread is guaranteed 16 LQ and
+12 SQ entries, and the remaining 32 LQ and 24 SQ entries form a pool that a
+thread may use while the pool has room beyond the other thread's unused
+minimum. When both threads have loads ready on one pipe, the pipe serves them
+in turn. Drains alternate between the threads.
+
+5.5 Meeting cases
+-----------------
+
+The following table gives the outcome wherever two requests can meet on one
+op, address or resource.
+
+==========================================  ================================
+Case                                        Outcome
+==========================================  ================================
+Flush and dispatch of one thread in one     The dispatched ops of that
+cycle                                       thread are dropped
+Flush and dispatch of the other thread      The other thread's ops are
+                                            accepted
+Flush and a store resolution that would     No request names a flushed
+flag a violation                            load. A violating load that
+                                            survives the flush is still
+                                            requested.
+Operand or data transfer for a flushed op   Dropped (Section 4.2)
+Column clear and row write (a predicted     The store does not delay the
+store completes while the load is           load
+dispatched)
+Miss response and fill of one MSHR in one   The load is ready to retry
+cycle
+Drain acceptance and invalidation of one    The L1 answers the drain with a
+line in one cycle                           miss, the store is sent again
+                                            after the fill
+Two loads on one L1 bank in one cycle       Either may get a replay and is
+                                            retried
+Commit and flush in one cycle               Commits are of older ops, both
+                                            take effect
+Ordering-flush transfer and flush in one    The flush may be the answer to
+cycle                                       the transfer
+==========================================  ================================
+
+6. Registers
+============
+
+All registers are 64 bits wide. Counters count from reset, wrap at
+``2**64`` and ignore writes.
+
+======  ====================  ======  =======================================
+Offset  Name                  Access  Meaning
+======  ====================  ======  =======================================
+0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1). Bit 1
+                                      clear-now: writing 1 clears the
+                                      predictor, reads 0.
+0x08    ``EPOCH_INTERVAL``    RW      Cycles between predictor clears, 0
+                                      never (reset 0)
+0x10    ``EPOCH_COUNT``       RO      Predictor clears since reset
+0x18    ``CNT_FORWARD``       RO      Loads that forwarded from a store
+0x20    ``CNT_ORD_FLUSH``     RO      Ordering-flush transfers
+0x28    ``CNT_COH_REPLAY``    RO      Coherence re-executions
+0x30    ``CNT_SQ_CMP0``       RO      SQ address comparisons of pipe 0
+0x38    ``CNT_SQ_CMP1``       RO      SQ address comparisons of pipe 1
+0x40    ``CNT_TRAIN``         RO      Predictor training writes
+0x48    ``CNT_TRAIN_DROP``    RO      Trainings dropped
+======  ====================  ======  =======================================
+
+Other offsets read as zero and ignore writes. The C header
+``include/nas_lsu_regs.h`` gives the same map.
+
+7. Not implemented in this release
+==================================
+
+LR, SC, AMO and FENCE ops are accepted at dispatch, take no queue entry, and
+are answered on the completion port with cause 2 (illegal instruction). The
+ports that serve them (``head_*``, ``l1ld_req_lock``, drain kinds 1 and 2,
+``cmpl_data``) are final.
