@@ -504,3 +504,22 @@ LR, SC, AMO and FENCE ops are accepted at dispatch, take no queue entry, and
 are answered on the completion port with cause 2 (illegal instruction). The
 ports that serve them (``head_*``, ``l1ld_req_lock``, drain kinds 1 and 2,
 ``cmpl_data``) are final.
+
+8. Observation points
+=====================
+
+Tests may read the following nets of ``nas_lsu`` by hierarchical reference.
+They are not ports and carry no protocol.
+
+========================  =====  ============================================
+Net                       Width  Meaning
+========================  =====  ============================================
+``ldp_sq_cmp_event``      2      Bit ``p`` is high in a cycle in which load
+                                 pipe ``p`` makes a store-queue address
+                                 comparison
+``ldp_fwd_event``         2      Bit ``p`` is high in the cycle in which a
+                                 load on pipe ``p`` takes its value from a
+                                 store
+``lsm_sel_valid_c0``      2      Bit ``p`` is high in a cycle in which a load
+                                 is selected for pipe ``p``
+========================  =====  ============================================
