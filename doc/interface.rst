@@ -523,3 +523,27 @@ Net                       Width  Meaning
 ``lsm_sel_valid_c0``      2      Bit ``p`` is high in a cycle in which a load
                                  is selected for pipe ``p``
 ========================  =====  ============================================
+
+9. Rules for atomics
+====================
+
+The atomics are not built in this release. The following rules are settled
+so that their neighbours can be built to them.
+
+1. An SC drain is sent with ``l1dr_req_kind`` 1. The L1 never answers later
+   drains of the thread with retry because an SC was refused. An SC that is
+   refused and then finds its reservation gone fails without being sent
+   again, and the thread's later stores drain normally.
+2. A load younger than an LR with ``aq`` set does not issue before the LR has
+   fixed its value. A load younger than an SC with ``aq`` set does not issue
+   before the SC has finished.
+3. While an AMO or SC of a thread is at the ROB head, the ROB sends no flush
+   of that op or older for that thread until the op has completed and been
+   committed, except for the op's own trap.
+4. The reservation of a thread is set in the cycle of its LR's L1 request and
+   cleared in the cycle in which the other thread's drain to the same 8-byte
+   granule is accepted, or its line is invalidated. A clear beats a set in
+   the same cycle.
+5. No load takes its value from an SC. A load whose predicted store is an SC
+   waits until the SC has drained or failed, then executes again and reads
+   the L1.
