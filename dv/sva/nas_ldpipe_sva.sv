@@ -1,0 +1,280 @@
+// =============================================================================
+// nas_ldpipe_sva.sv : load pipe assertions
+// =============================================================================
+
+module nas_ldpipe_sva (
+    clk,
+    rst_n,
+    ldop_valid,
+    ldop_lq_idx,
+    ldop_thread,
+    ldop_rob_tag,
+    lq_valid,
+    lq_thread,
+    lq_rob_tag,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    lq_rd_valid_c1,
+    lq_rd_idx_c1,
+    lq_rd_thread_c1,
+    lq_rd_rob_tag_c1,
+    lq_rd_addr_c1,
+    lq_rd_mask_c1,
+    lq_rd_size_c1,
+    lq_rd_fp_c1,
+    lq_rd_trap_c1,
+    l1ld_resp_valid,
+    l1ld_resp_status,
+    l1ld_req_valid,
+    l1ld_req_addr,
+    l1ld_req_thread,
+    l1ld_req_lock,
+    ldp_ag_wr_a2,
+    ldp_ag_idx_a2,
+    ldp_ag_mask_a2,
+    ldp_ag_trap_a2,
+    ldp_filt_rd_c1,
+    ldp_fp_c2,
+    ldp_fwd_valid_c2,
+    ldp_fwd_idx_c2,
+    ldp_fwd_hit_c2,
+    ldp_res_valid_c3,
+    ldp_res_idx_c3,
+    ldp_res_kind_c3,
+    wb_valid,
+    wb_thread,
+    wb_rob_tag,
+    wb_data,
+    wb_trap,
+    ldp_sq_cmp_event,
+    ldp_fwd_event,
+    a2_thread_q,
+    a2_rob_tag_q,
+    c2_thread_q,
+    c2_rob_tag_q,
+    c3_thread_q,
+    c3_rob_tag_q
+);
+
+  parameter integer PIPE_ID = 0;
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input  logic                                clk;
+  input  logic                                rst_n;
+  input  logic                                ldop_valid;
+  input  logic [LQ_IDX_W-1:0]                 ldop_lq_idx;
+  input  logic [TID_W-1:0]                    ldop_thread;
+  input  logic [ROB_TAG_W-1:0]                ldop_rob_tag;
+  input  logic [LQ_ENTRIES-1:0]               lq_valid;
+  input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
+  input  logic [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
+  input  logic                                alloc_flush_f1;
+  input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
+  input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  logic                                lq_rd_valid_c1;
+  input  logic [LQ_IDX_W-1:0]                 lq_rd_idx_c1;
+  input  logic [TID_W-1:0]                    lq_rd_thread_c1;
+  input  logic [ROB_TAG_W-1:0]                lq_rd_rob_tag_c1;
+  input  logic [PA_W-1:0]                     lq_rd_addr_c1;
+  input  logic [MASK_W-1:0]                   lq_rd_mask_c1;
+  input  logic [SIZE_W-1:0]                   lq_rd_size_c1;
+  input  logic [SQ_ENTRIES-1:0]               lq_rd_fp_c1;
+  input  logic                                lq_rd_trap_c1;
+  input  logic                                l1ld_resp_valid;
+  input  logic [L1_STATUS_W-1:0]              l1ld_resp_status;
+  input  logic                                l1ld_req_valid;
+  input  logic [PA_W-1:0]                     l1ld_req_addr;
+  input  logic [TID_W-1:0]                    l1ld_req_thread;
+  input  logic                                l1ld_req_lock;
+  input  logic                                ldp_ag_wr_a2;
+  input  logic [LQ_IDX_W-1:0]                 ldp_ag_idx_a2;
+  input  logic [MASK_W-1:0]                   ldp_ag_mask_a2;
+  input  logic                                ldp_ag_trap_a2;
+  input  logic                                ldp_filt_rd_c1;
+  input  logic [SQ_ENTRIES-1:0]               ldp_fp_c2;
+  input  logic                                ldp_fwd_valid_c2;
+  input  logic [LQ_IDX_W-1:0]                 ldp_fwd_idx_c2;
+  input  logic                                ldp_fwd_hit_c2;
+  input  logic                                ldp_res_valid_c3;
+  input  logic [LQ_IDX_W-1:0]                 ldp_res_idx_c3;
+  input  logic [RES_KIND_W-1:0]               ldp_res_kind_c3;
+  input  logic                                wb_valid;
+  input  logic [TID_W-1:0]                    wb_thread;
+  input  logic [ROB_TAG_W-1:0]                wb_rob_tag;
+  input  logic [DATA_W-1:0]                   wb_data;
+  input  logic                                wb_trap;
+  input  logic                                ldp_sq_cmp_event;
+  input  logic                                ldp_fwd_event;
+  input  logic [TID_W-1:0]                    a2_thread_q;
+  input  logic [ROB_TAG_W-1:0]                a2_rob_tag_q;
+  input  logic [TID_W-1:0]                    c2_thread_q;
+  input  logic [ROB_TAG_W-1:0]                c2_rob_tag_q;
+  input  logic [TID_W-1:0]                    c3_thread_q;
+  input  logic [ROB_TAG_W-1:0]                c3_rob_tag_q;
+
+  // ---------------------------------------------------------------------------
+  // Flush reference
+  // ---------------------------------------------------------------------------
+  function automatic logic killed(input logic [TID_W-1:0] thread,
+                                  input logic [ROB_TAG_W-1:0] rob_tag);
+    logic [ROB_TAG_W-1:0] diff;
+    diff = rob_tag - alloc_flush_rob_tag_f1;
+    return alloc_flush_f1 && (thread == alloc_flush_thread_f1) && !diff[ROB_TAG_W-1];
+  endfunction
+
+  logic res_writes;
+  assign res_writes = ldp_res_valid_c3 &&
+                      ((ldp_res_kind_c3 == RES_BOUND) || (ldp_res_kind_c3 == RES_TRAP));
+
+  // ---------------------------------------------------------------------------
+  // Single SQ comparison
+  // ---------------------------------------------------------------------------
+  a_fp_onehot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ldp_fp_c2));
+
+  a_cmp_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ldp_sq_cmp_event == (ldp_fp_c2 != '0));
+
+  a_fp_from_c1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fp_c2 != '0 |-> $past(l1ld_req_valid) && ldp_fp_c2 == $past(lq_rd_fp_c1));
+
+  a_lq_fp_onehot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_rd_valid_c1 |-> $onehot0(lq_rd_fp_c1));
+
+  // ---------------------------------------------------------------------------
+  // Grant parity of the pipe
+  // ---------------------------------------------------------------------------
+  a_grant_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_rd_valid_c1 |-> lq_rd_idx_c1[0] == PIPE_ID[0]);
+
+  // ---------------------------------------------------------------------------
+  // L1 load port
+  // ---------------------------------------------------------------------------
+  a_req_only_c1_no_trap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1ld_req_valid |-> lq_rd_valid_c1 && !lq_rd_trap_c1);
+
+  a_req_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1ld_req_valid |-> l1ld_req_addr[WORD_OFS_W-1:0] == '0 && !l1ld_req_lock &&
+                                      l1ld_req_addr[PA_W-1:WORD_OFS_W] == lq_rd_addr_c1[PA_W-1:WORD_OFS_W] &&
+                                      l1ld_req_thread == lq_rd_thread_c1);
+
+  // Checks the LQ side: the read mask matches size and offset
+  a_c1_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_rd_valid_c1 && !lq_rd_trap_c1 |->
+                   lq_rd_mask_c1 == (MASK_W'((1 << (1 << lq_rd_size_c1)) - 1)
+                                     << lq_rd_addr_c1[WORD_OFS_W-1:0]));
+
+  a_filter_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ldp_filt_rd_c1 == l1ld_req_valid);
+
+  a_resp_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1ld_resp_valid |-> $past(l1ld_req_valid, 2));
+
+  // Checks the L1 side of the port
+  a_req_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) l1ld_req_valid |-> ##2 l1ld_resp_valid);
+
+  a_resp_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1ld_resp_valid |-> l1ld_resp_status inside {LD_RESP_HIT, LD_RESP_MISS, LD_RESP_REPLAY});
+
+  // ---------------------------------------------------------------------------
+  // LQ address write
+  // ---------------------------------------------------------------------------
+  a_ag_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> lq_valid[ldp_ag_idx_a2] &&
+                                    lq_thread[ldp_ag_idx_a2*TID_W+:TID_W] == a2_thread_q &&
+                                    lq_rob_tag[ldp_ag_idx_a2*ROB_TAG_W+:ROB_TAG_W] == a2_rob_tag_q);
+
+  a_ag_from_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> $past(ldop_valid, 2) &&
+                                    ldp_ag_idx_a2 == $past(ldop_lq_idx, 2) &&
+                                    a2_thread_q == $past(ldop_thread, 2) &&
+                                    a2_rob_tag_q == $past(ldop_rob_tag, 2));
+
+  a_ag_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> (ldp_ag_trap_a2 ? ldp_ag_mask_a2 == '0 :
+                                     ($countones(ldp_ag_mask_a2) inside {1, 2, 4, 8})));
+
+  // ---------------------------------------------------------------------------
+  // Stage order
+  // ---------------------------------------------------------------------------
+  a_fwd_from_c1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_valid_c2 |-> $past(lq_rd_valid_c1) &&
+                                        ldp_fwd_idx_c2 == $past(lq_rd_idx_c1));
+
+  a_fwd_hit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ldp_fwd_hit_c2 |-> ldp_fwd_valid_c2);
+
+  a_res_from_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_res_valid_c3 |-> $past(ldp_fwd_valid_c2) &&
+                                        ldp_res_idx_c3 == $past(ldp_fwd_idx_c2));
+
+  a_res_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_res_valid_c3 |-> ldp_res_kind_c3 inside
+                   {RES_BOUND, RES_MISS, RES_REPLAY, RES_WAIT_STORE, RES_WAIT_DRAIN, RES_TRAP});
+
+  a_fwd_event_binds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_event |-> ldp_res_valid_c3 && ldp_res_kind_c3 == RES_BOUND);
+
+  // ---------------------------------------------------------------------------
+  // Writeback three cycles after c1
+  // ---------------------------------------------------------------------------
+  a_wb_after_bind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wb_valid |-> $past(res_writes) &&
+                                $past(lq_rd_valid_c1, 3) &&
+                                wb_thread == $past(lq_rd_thread_c1, 3) &&
+                                wb_rob_tag == $past(lq_rd_rob_tag_c1, 3));
+
+  a_bind_then_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_writes |=> wb_valid || killed(wb_thread, wb_rob_tag));
+
+  a_wb_trap_data :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_trap |-> wb_data == '0);
+
+  // ---------------------------------------------------------------------------
+  // Nothing names a flushed op from the flush cycle on
+  // ---------------------------------------------------------------------------
+  a_flush_ag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> !killed(a2_thread_q, a2_rob_tag_q));
+
+  a_flush_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1ld_req_valid |-> !killed(lq_rd_thread_c1, lq_rd_rob_tag_c1));
+
+  a_flush_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_valid_c2 |-> !killed(c2_thread_q, c2_rob_tag_q));
+
+  a_flush_res :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_res_valid_c3 |-> !killed(c3_thread_q, c3_rob_tag_q));
+
+  a_flush_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !killed(wb_thread, wb_rob_tag));
+
+endmodule
+
+bind nas_ldpipe nas_ldpipe_sva #(.PIPE_ID(PIPE_ID)) u_sva (.*);

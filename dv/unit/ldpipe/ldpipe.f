@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/nas_ldpipe.v
+dv/sva/nas_ldpipe_sva.sv
+dv/unit/ldpipe/tb_nas_ldpipe.sv

@@ -1,0 +1,686 @@
+// =============================================================================
+// tb_nas_ldpipe.sv : load pipe unit smoke test
+// =============================================================================
+
+module tb_nas_ldpipe;
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  localparam integer PIPE       = 1;
+  localparam integer CYCLES     = 40000;
+  localparam integer RESET_LEN  = 5;
+
+  // ===========================================================================
+  // Clock, reset and DUT nets
+  // ===========================================================================
+  logic                              clk;
+  logic                              rst_n;
+
+  logic                              ldop_valid;
+  logic [LQ_IDX_W-1:0]               ldop_lq_idx;
+  logic [TID_W-1:0]                  ldop_thread;
+  logic [ROB_TAG_W-1:0]              ldop_rob_tag;
+  logic [VA_W-1:0]                   ldop_base;
+  logic [IMM_W-1:0]                  ldop_imm;
+  logic [LQ_ENTRIES-1:0]             lq_valid;
+  logic [LQ_ENTRIES*TID_W-1:0]       lq_thread;
+  logic [LQ_ENTRIES*ROB_TAG_W-1:0]   lq_rob_tag;
+  logic [LQ_ENTRIES*SIZE_W-1:0]      lq_size;
+  logic                              alloc_flush_f1;
+  logic [TID_W-1:0]                  alloc_flush_thread_f1;
+  logic [ROB_TAG_W-1:0]              alloc_flush_rob_tag_f1;
+  logic [NAS_THREADS*TAG_W-1:0]      alloc_sq_head_tag;
+  logic                              lq_rd_valid_c1;
+  logic [LQ_IDX_W-1:0]               lq_rd_idx_c1;
+  logic [TID_W-1:0]                  lq_rd_thread_c1;
+  logic [ROB_TAG_W-1:0]              lq_rd_rob_tag_c1;
+  logic [PA_W-1:0]                   lq_rd_addr_c1;
+  logic [MASK_W-1:0]                 lq_rd_mask_c1;
+  logic [SIZE_W-1:0]                 lq_rd_size_c1;
+  logic                              lq_rd_signed_c1;
+  logic [TAG_W-1:0]                  lq_rd_store_tail_c1;
+  logic [SQ_ENTRIES-1:0]             lq_rd_fp_c1;
+  logic                              lq_rd_trap_c1;
+  logic [CAUSE_W-1:0]                lq_rd_cause_c1;
+  logic                              sq_fp_valid_c2;
+  logic [TID_W-1:0]                  sq_fp_thread_c2;
+  logic [TAG_W-1:0]                  sq_fp_tag_c2;
+  logic [WORD_ADDR_W-1:0]            sq_fp_addr_c2;
+  logic [MASK_W-1:0]                 sq_fp_mask_c2;
+  logic [DATA_W-1:0]                 sq_fp_data_c2;
+  logic                              sq_fp_completed_c2;
+  logic                              sq_fp_searched_c2;
+  logic [FILTER_CNT_W-1:0]           sq_filt_cnt_c2;
+  logic [NAS_THREADS*TAG_W-1:0]      sq_search_ptr;
+  logic                              l1ld_resp_valid;
+  logic [L1_STATUS_W-1:0]            l1ld_resp_status;
+  logic [DATA_W-1:0]                 l1ld_resp_data;
+  logic [MSHR_W-1:0]                 l1ld_resp_mshr;
+
+  wire                               l1ld_req_valid;
+  wire  [PA_W-1:0]                   l1ld_req_addr;
+  wire  [TID_W-1:0]                  l1ld_req_thread;
+  wire                               l1ld_req_lock;
+  wire                               ldp_ag_wr_a2;
+  wire  [LQ_IDX_W-1:0]               ldp_ag_idx_a2;
+  wire  [PA_W-1:0]                   ldp_ag_addr_a2;
+  wire  [MASK_W-1:0]                 ldp_ag_mask_a2;
+  wire                               ldp_ag_trap_a2;
+  wire  [CAUSE_W-1:0]                ldp_ag_cause_a2;
+  wire                               ldp_filt_rd_c1;
+  wire  [TID_W-1:0]                  ldp_filt_thread_c1;
+  wire  [WORD_ADDR_W-1:0]            ldp_filt_addr_c1;
+  wire  [SQ_ENTRIES-1:0]             ldp_fp_c2;
+  wire                               ldp_fwd_valid_c2;
+  wire  [LQ_IDX_W-1:0]               ldp_fwd_idx_c2;
+  wire                               ldp_fwd_hit_c2;
+  wire  [TAG_W-1:0]                  ldp_fwd_tag_c2;
+  wire                               ldp_res_valid_c3;
+  wire  [LQ_IDX_W-1:0]               ldp_res_idx_c3;
+  wire  [RES_KIND_W-1:0]             ldp_res_kind_c3;
+  wire  [MSHR_W-1:0]                 ldp_res_mshr_c3;
+  wire  [TAG_W-1:0]                  ldp_res_wait_tag_c3;
+  wire                               wb_valid;
+  wire  [TID_W-1:0]                  wb_thread;
+  wire  [ROB_TAG_W-1:0]              wb_rob_tag;
+  wire  [DATA_W-1:0]                 wb_data;
+  wire                               wb_trap;
+  wire  [CAUSE_W-1:0]                wb_cause;
+  wire                               ldp_sq_cmp_event;
+  wire                               ldp_fwd_event;
+
+  nas_ldpipe #(
+      .PIPE_ID(PIPE)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ldop_valid            (ldop_valid),
+      .ldop_lq_idx           (ldop_lq_idx),
+      .ldop_thread           (ldop_thread),
+      .ldop_rob_tag          (ldop_rob_tag),
+      .ldop_base             (ldop_base),
+      .ldop_imm              (ldop_imm),
+      .lq_valid              (lq_valid),
+      .lq_thread             (lq_thread),
+      .lq_rob_tag            (lq_rob_tag),
+      .lq_size               (lq_size),
+      .alloc_flush_f1        (alloc_flush_f1),
+      .alloc_flush_thread_f1 (alloc_flush_thread_f1),
+      .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .alloc_sq_head_tag     (alloc_sq_head_tag),
+      .lq_rd_valid_c1        (lq_rd_valid_c1),
+      .lq_rd_idx_c1          (lq_rd_idx_c1),
+      .lq_rd_thread_c1       (lq_rd_thread_c1),
+      .lq_rd_rob_tag_c1      (lq_rd_rob_tag_c1),
+      .lq_rd_addr_c1         (lq_rd_addr_c1),
+      .lq_rd_mask_c1         (lq_rd_mask_c1),
+      .lq_rd_size_c1         (lq_rd_size_c1),
+      .lq_rd_signed_c1       (lq_rd_signed_c1),
+      .lq_rd_store_tail_c1   (lq_rd_store_tail_c1),
+      .lq_rd_fp_c1           (lq_rd_fp_c1),
+      .lq_rd_trap_c1         (lq_rd_trap_c1),
+      .lq_rd_cause_c1        (lq_rd_cause_c1),
+      .sq_fp_valid_c2        (sq_fp_valid_c2),
+      .sq_fp_thread_c2       (sq_fp_thread_c2),
+      .sq_fp_tag_c2          (sq_fp_tag_c2),
+      .sq_fp_addr_c2         (sq_fp_addr_c2),
+      .sq_fp_mask_c2         (sq_fp_mask_c2),
+      .sq_fp_data_c2         (sq_fp_data_c2),
+      .sq_fp_completed_c2    (sq_fp_completed_c2),
+      .sq_fp_searched_c2     (sq_fp_searched_c2),
+      .sq_filt_cnt_c2        (sq_filt_cnt_c2),
+      .sq_search_ptr         (sq_search_ptr),
+      .l1ld_resp_valid       (l1ld_resp_valid),
+      .l1ld_resp_status      (l1ld_resp_status),
+      .l1ld_resp_data        (l1ld_resp_data),
+      .l1ld_resp_mshr        (l1ld_resp_mshr),
+      .l1ld_req_valid        (l1ld_req_valid),
+      .l1ld_req_addr         (l1ld_req_addr),
+      .l1ld_req_thread       (l1ld_req_thread),
+      .l1ld_req_lock         (l1ld_req_lock),
+      .ldp_ag_wr_a2          (ldp_ag_wr_a2),
+      .ldp_ag_idx_a2         (ldp_ag_idx_a2),
+      .ldp_ag_addr_a2        (ldp_ag_addr_a2),
+      .ldp_ag_mask_a2        (ldp_ag_mask_a2),
+      .ldp_ag_trap_a2        (ldp_ag_trap_a2),
+      .ldp_ag_cause_a2       (ldp_ag_cause_a2),
+      .ldp_filt_rd_c1        (ldp_filt_rd_c1),
+      .ldp_filt_thread_c1    (ldp_filt_thread_c1),
+      .ldp_filt_addr_c1      (ldp_filt_addr_c1),
+      .ldp_fp_c2             (ldp_fp_c2),
+      .ldp_fwd_valid_c2      (ldp_fwd_valid_c2),
+      .ldp_fwd_idx_c2        (ldp_fwd_idx_c2),
+      .ldp_fwd_hit_c2        (ldp_fwd_hit_c2),
+      .ldp_fwd_tag_c2        (ldp_fwd_tag_c2),
+      .ldp_res_valid_c3      (ldp_res_valid_c3),
+      .ldp_res_idx_c3        (ldp_res_idx_c3),
+      .ldp_res_kind_c3       (ldp_res_kind_c3),
+      .ldp_res_mshr_c3       (ldp_res_mshr_c3),
+      .ldp_res_wait_tag_c3   (ldp_res_wait_tag_c3),
+      .wb_valid              (wb_valid),
+      .wb_thread             (wb_thread),
+      .wb_rob_tag            (wb_rob_tag),
+      .wb_data               (wb_data),
+      .wb_trap               (wb_trap),
+      .wb_cause              (wb_cause),
+      .ldp_sq_cmp_event      (ldp_sq_cmp_event),
+      .ldp_fwd_event         (ldp_fwd_event)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // SQ model, read through the one-hot FP
+  // ===========================================================================
+  bit                   sq_v         [SQ_ENTRIES];
+  bit [TID_W-1:0]       sq_thr       [SQ_ENTRIES];
+  bit [TAG_W-1:0]       sq_tg        [SQ_ENTRIES];
+  bit [WORD_ADDR_W-1:0] sq_word      [SQ_ENTRIES];
+  bit [MASK_W-1:0]      sq_msk       [SQ_ENTRIES];
+  bit [DATA_W-1:0]      sq_dat       [SQ_ENTRIES];
+  bit                   sq_cmp       [SQ_ENTRIES];
+  bit                   sq_srch      [SQ_ENTRIES];
+
+  always_comb begin
+    sq_fp_valid_c2     = '0;
+    sq_fp_thread_c2    = '0;
+    sq_fp_tag_c2       = '0;
+    sq_fp_addr_c2      = '0;
+    sq_fp_mask_c2      = '0;
+    sq_fp_data_c2      = '0;
+    sq_fp_completed_c2 = '0;
+    sq_fp_searched_c2  = '0;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (ldp_fp_c2[e]) begin
+        sq_fp_valid_c2     |= sq_v[e];
+        sq_fp_thread_c2    |= sq_thr[e];
+        sq_fp_tag_c2       |= sq_tg[e];
+        sq_fp_addr_c2      |= sq_word[e];
+        sq_fp_mask_c2      |= sq_msk[e];
+        sq_fp_data_c2      |= sq_dat[e];
+        sq_fp_completed_c2 |= sq_cmp[e];
+        sq_fp_searched_c2  |= sq_srch[e];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reference records
+  // ===========================================================================
+  typedef struct {
+    bit                   v;
+    bit [LQ_IDX_W-1:0]    idx;
+    bit [TID_W-1:0]       thr;
+    bit [ROB_TAG_W-1:0]   rob;
+    bit [VA_W-1:0]        base;
+    bit [IMM_W-1:0]       imm;
+  } ag_rec_t;
+
+  typedef struct {
+    bit                   v;
+    bit [LQ_IDX_W-1:0]    idx;
+    bit [TID_W-1:0]       thr;
+    bit [ROB_TAG_W-1:0]   rob;
+    bit [PA_W-1:0]        addr;
+    bit [MASK_W-1:0]      mask;
+    bit [SIZE_W-1:0]      size;
+    bit                   sgn;
+    bit [TAG_W-1:0]       tail;
+    bit [SQ_ENTRIES-1:0]  fp;
+    bit                   trap;
+    bit [CAUSE_W-1:0]     cause;
+    bit                   full;
+    bit                   partial;
+    bit                   fwait;
+    bit [TAG_W-1:0]       wtag;
+    bit [DATA_W-1:0]      fdata;
+  } ld_rec_t;
+
+  typedef struct {
+    bit                   v;
+    bit [TID_W-1:0]       thr;
+    bit [ROB_TAG_W-1:0]   rob;
+    bit [DATA_W-1:0]      data;
+    bit                   trap;
+    bit [CAUSE_W-1:0]     cause;
+  } wb_rec_t;
+
+  ag_rec_t a1r, a2r, a0r;
+  ld_rec_t c1r, c2r, c3r;
+  wb_rec_t c4r;
+  bit      req_d1, req_d2;
+
+  int errors;
+  int cnt_ag_wr, cnt_ag_drop, cnt_ag_misalign, cnt_ag_fault, cnt_ag_late_alloc;
+  int cnt_kill_a0, cnt_kill_a1, cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4;
+  int cnt_kind[8];
+  int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
+
+  // ===========================================================================
+  // Reference functions
+  // ===========================================================================
+  function automatic bit rob_older_ref(bit [ROB_TAG_W-1:0] a, bit [ROB_TAG_W-1:0] b);
+    int d;
+    d = (int'(a) - int'(b) + 256) % 256;
+    return d >= 128;
+  endfunction
+
+  function automatic bit tag_older_ref(bit [TAG_W-1:0] a, bit [TAG_W-1:0] b);
+    int d;
+    d = (int'(a) - int'(b) + 128) % 128;
+    return d >= 64;
+  endfunction
+
+  function automatic bit killed_ref(bit [TID_W-1:0] thr, bit [ROB_TAG_W-1:0] rob);
+    return alloc_flush_f1 && thr == alloc_flush_thread_f1 &&
+           !rob_older_ref(rob, alloc_flush_rob_tag_f1);
+  endfunction
+
+  function automatic bit entry_ok_ref(bit [LQ_IDX_W-1:0] idx, bit [TID_W-1:0] thr,
+                                      bit [ROB_TAG_W-1:0] rob);
+    return lq_valid[idx] && lq_thread[idx] == thr && lq_rob_tag[idx*ROB_TAG_W+:ROB_TAG_W] == rob;
+  endfunction
+
+  function automatic bit [MASK_W-1:0] bytes_of(bit [SIZE_W-1:0] size, int offset);
+    bit [MASK_W-1:0] m;
+    m = '0;
+    for (int b = 0; b < (1 << size); b++) m[offset+b] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic bit [DATA_W-1:0] extract(bit [DATA_W-1:0] word, int offset,
+                                              bit [SIZE_W-1:0] size, bit sgn);
+    bit [DATA_W-1:0] v;
+    int              n;
+    n = 1 << size;
+    v = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (b < n) v[b*8+:8] = word[(offset+b)*8+:8];
+      else v[b*8+:8] = (sgn && v[n*8-1]) ? 8'hff : 8'h00;
+    end
+    return v;
+  endfunction
+
+  function automatic bit [TAG_W-1:0] tag_near(bit [TAG_W-1:0] base, int lo, int hi);
+    return TAG_W'(int'(base) + $urandom_range(hi - lo) + lo + 128);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus for one cycle
+  // ===========================================================================
+  task automatic drive_cycle();
+    bit [VA_W-1:0]       addr;
+    bit [SIZE_W-1:0]     size;
+    bit [ROB_TAG_W-1:0]  pick[$];
+    int                  e;
+    bit [TAG_W-1:0]      tail;
+
+    // an entry freed under an operand in flight is given out again
+    if (a0r.v && !lq_valid[a0r.idx] && $urandom_range(1) == 1) begin
+      lq_valid[a0r.idx] = 1'b1;
+      lq_thread[a0r.idx] = a0r.thr;
+      lq_rob_tag[a0r.idx*ROB_TAG_W+:ROB_TAG_W] = a0r.rob;
+    end
+
+    // LQ state drift, mostly on entries in the address pipe
+    if ($urandom_range(99) < 10) begin
+      case ($urandom_range(2))
+        0: e = a1r.v ? int'(a1r.idx) : $urandom_range(LQ_ENTRIES - 1);
+        1: e = a2r.v ? int'(a2r.idx) : $urandom_range(LQ_ENTRIES - 1);
+        default: e = $urandom_range(LQ_ENTRIES - 1);
+      endcase
+      case ($urandom_range(2))
+        0: lq_valid[e] = ~lq_valid[e];
+        1: lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = ROB_TAG_W'($urandom);
+        default: lq_size[e*SIZE_W+:SIZE_W] = SIZE_W'($urandom);
+      endcase
+    end
+
+    // load operand
+    ldop_valid = ($urandom_range(99) < 70);
+    ldop_lq_idx = LQ_IDX_W'($urandom);
+    if ($urandom_range(99) < 85) begin
+      ldop_thread  = lq_thread[ldop_lq_idx];
+      ldop_rob_tag = lq_rob_tag[ldop_lq_idx*ROB_TAG_W+:ROB_TAG_W];
+    end else begin
+      ldop_thread  = TID_W'($urandom);
+      ldop_rob_tag = ROB_TAG_W'($urandom);
+    end
+    size = lq_size[ldop_lq_idx*SIZE_W+:SIZE_W];
+    addr = {8'h00, 24'($urandom), 32'($urandom)};
+    if ($urandom_range(99) < 80) addr = addr & ~((VA_W'(1) << size) - 1);
+    if ($urandom_range(99) < 8) addr[VA_W-1-$urandom_range(7)] = 1'b1;
+    ldop_imm  = IMM_W'($urandom);
+    ldop_base = addr - {{(VA_W - IMM_W) {ldop_imm[IMM_W-1]}}, ldop_imm};
+    a0r       = '{ldop_valid, ldop_lq_idx, ldop_thread, ldop_rob_tag, ldop_base, ldop_imm};
+
+    // LQ read at c1
+    c1r       = '{default: '0};
+    c1r.v     = ($urandom_range(99) < 75);
+    c1r.idx   = {(LQ_IDX_W - 1)'($urandom), 1'(PIPE)};
+    c1r.thr   = TID_W'($urandom);
+    c1r.rob   = ROB_TAG_W'($urandom);
+    c1r.size  = SIZE_W'($urandom);
+    c1r.addr  = {24'($urandom), 32'($urandom)};
+    c1r.addr  = c1r.addr & ~((PA_W'(1) << c1r.size) - 1);
+    c1r.mask  = bytes_of(c1r.size, int'(c1r.addr[2:0]));
+    c1r.sgn   = 1'($urandom);
+    c1r.tail  = TAG_W'($urandom);
+    c1r.fp    = ($urandom_range(99) < 80) ? (SQ_ENTRIES'(1) << $urandom_range(SQ_ENTRIES - 1)) : '0;
+    c1r.trap  = ($urandom_range(99) < 8);
+    c1r.cause = c1r.trap ? (($urandom_range(1) == 1) ? CAUSE_LD_FAULT : CAUSE_LD_MISALIGN) : '0;
+    lq_rd_valid_c1      = c1r.v;
+    lq_rd_idx_c1        = c1r.idx;
+    lq_rd_thread_c1     = c1r.thr;
+    lq_rd_rob_tag_c1    = c1r.rob;
+    lq_rd_addr_c1       = c1r.addr;
+    lq_rd_mask_c1       = c1r.mask;
+    lq_rd_size_c1       = c1r.size;
+    lq_rd_signed_c1     = c1r.sgn;
+    lq_rd_store_tail_c1 = c1r.tail;
+    lq_rd_fp_c1         = c1r.fp;
+    lq_rd_trap_c1       = c1r.trap;
+    lq_rd_cause_c1      = c1r.cause;
+
+    // SQ entry read by the load now in c2, biased towards a match
+    tail = c2r.tail;
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      if (c2r.fp[i]) begin
+        sq_v[i]    = ($urandom_range(99) < 92);
+        sq_thr[i]  = ($urandom_range(99) < 88) ? c2r.thr : TID_W'($urandom);
+        sq_tg[i]   = ($urandom_range(99) < 85) ? tag_near(tail, -40, -1) : tag_near(tail, 0, 60);
+        sq_word[i] = ($urandom_range(99) < 80) ? c2r.addr[PA_W-1:WORD_OFS_W] :
+                                                 WORD_ADDR_W'({$urandom, $urandom});
+        case ($urandom_range(3))
+          0, 1: sq_msk[i] = c2r.mask | MASK_W'($urandom);
+          2: sq_msk[i] = c2r.mask & MASK_W'($urandom);
+          default: sq_msk[i] = MASK_W'($urandom);
+        endcase
+        sq_dat[i]  = {$urandom, $urandom};
+        sq_cmp[i]  = ($urandom_range(99) < 90);
+        sq_srch[i] = 1'($urandom);
+      end
+    end
+
+    // filter, head and search pointer
+    case ($urandom_range(3))
+      0, 1: sq_filt_cnt_c2 = '0;
+      2: sq_filt_cnt_c2 = FILTER_CNT_W'(1);
+      default: sq_filt_cnt_c2 = FILTER_CNT_W'($urandom_range(63, 2));
+    endcase
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      bit [TAG_W-1:0] head;
+      head = ($urandom_range(99) < 30) ? tail : tag_near(tail, -12, -1);
+      alloc_sq_head_tag[t*TAG_W+:TAG_W] = head;
+      sq_search_ptr[t*TAG_W+:TAG_W] = tag_near(head, 0, 16);
+    end
+
+    // L1 response to the request two cycles back
+    l1ld_resp_valid  = req_d2;
+    l1ld_resp_status = ($urandom_range(99) < 60) ? LD_RESP_HIT :
+                       (($urandom_range(1) == 1) ? LD_RESP_MISS : LD_RESP_REPLAY);
+    l1ld_resp_data   = {$urandom, $urandom};
+    l1ld_resp_mshr   = MSHR_W'($urandom);
+
+    // registered flush, aimed at ops in flight
+    alloc_flush_f1 = ($urandom_range(99) < 12);
+    if (a0r.v) pick.push_back(a0r.rob);
+    if (a1r.v) pick.push_back(a1r.rob);
+    if (a2r.v) pick.push_back(a2r.rob);
+    if (c1r.v) pick.push_back(c1r.rob);
+    if (c2r.v) pick.push_back(c2r.rob);
+    if (c3r.v) pick.push_back(c3r.rob);
+    if (c4r.v) pick.push_back(c4r.rob);
+    if (pick.size() > 0 && $urandom_range(99) < 80) begin
+      alloc_flush_rob_tag_f1 = pick[$urandom_range(pick.size() - 1)] -
+                               ROB_TAG_W'($urandom_range(2)) + 8'd1;
+      alloc_flush_thread_f1 = ($urandom_range(99) < 80) ? (c2r.v ? c2r.thr : a1r.thr) :
+                                                           TID_W'($urandom);
+    end else begin
+      alloc_flush_rob_tag_f1 = ROB_TAG_W'($urandom);
+      alloc_flush_thread_f1  = TID_W'($urandom);
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks for one cycle
+  // ===========================================================================
+  task automatic check(string what, bit ok);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic check_cycle();
+    bit              exp;
+    bit [VA_W-1:0]   va;
+    bit [SIZE_W-1:0] size;
+    bit              mis, flt;
+    int              e;
+    bit              match, covered, overlap, exempt, stores_left;
+    bit [TAG_W-1:0]  head, sptr, ftag;
+    bit [2:0]        kind;
+    bit [DATA_W-1:0] word;
+    ld_rec_t         n3;
+    wb_rec_t         n4;
+
+    // A2 write
+    exp = a2r.v && entry_ok_ref(a2r.idx, a2r.thr, a2r.rob) && !killed_ref(a2r.thr, a2r.rob);
+    if (a2r.v && killed_ref(a2r.thr, a2r.rob)) cnt_kill_a2++;
+    if (a2r.v && !entry_ok_ref(a2r.idx, a2r.thr, a2r.rob)) cnt_ag_late_alloc++;
+    check("ag write valid", ldp_ag_wr_a2 == exp);
+    if (exp) begin
+      va   = a2r.base + {{(VA_W - IMM_W) {a2r.imm[IMM_W-1]}}, a2r.imm};
+      size = lq_size[a2r.idx*SIZE_W+:SIZE_W];
+      mis  = (va % (64'd1 << size)) != 0;
+      flt  = va[63:56] != 0;
+      cnt_ag_wr++;
+      if (mis) cnt_ag_misalign++;
+      if (flt && !mis) cnt_ag_fault++;
+      check("ag idx", ldp_ag_idx_a2 == a2r.idx);
+      check("ag addr", ldp_ag_addr_a2 == va[PA_W-1:0]);
+      check("ag trap", ldp_ag_trap_a2 == (mis || flt));
+      if (mis || flt) begin
+        check("ag cause", ldp_ag_cause_a2 == (mis ? CAUSE_LD_MISALIGN : CAUSE_LD_FAULT));
+        check("ag trap mask", ldp_ag_mask_a2 == 0);
+      end else begin
+        check("ag mask", ldp_ag_mask_a2 == bytes_of(size, int'(va[2:0])));
+      end
+    end
+
+    // C1 request and filter read
+    exp = c1r.v && !killed_ref(c1r.thr, c1r.rob) && !c1r.trap;
+    if (c1r.v && killed_ref(c1r.thr, c1r.rob)) cnt_kill_c1++;
+    check("l1 req valid", l1ld_req_valid == exp);
+    check("filter read", ldp_filt_rd_c1 == exp);
+    if (exp) begin
+      check("l1 req addr", l1ld_req_addr == {c1r.addr[PA_W-1:3], 3'b000});
+      check("l1 req thread", l1ld_req_thread == c1r.thr);
+      check("l1 req lock", l1ld_req_lock == 1'b0);
+      check("filter addr", ldp_filt_addr_c1 == c1r.addr[PA_W-1:3]);
+      check("filter thread", ldp_filt_thread_c1 == c1r.thr);
+    end
+
+    // C2 compare and filter
+    check("fp", ldp_fp_c2 == ((c2r.v && !c2r.trap) ? c2r.fp : '0));
+    check("cmp event", ldp_sq_cmp_event == (c2r.v && !c2r.trap && c2r.fp != 0));
+    if (ldp_sq_cmp_event) cnt_cmp++;
+    exp = c2r.v && !killed_ref(c2r.thr, c2r.rob);
+    if (c2r.v && killed_ref(c2r.thr, c2r.rob)) cnt_kill_c2++;
+    check("fwd valid", ldp_fwd_valid_c2 == exp);
+    n3 = c2r;
+    n3.v = exp;
+    if (c2r.v && !c2r.trap && c2r.fp != 0) begin
+      e = $clog2(c2r.fp);
+      match = sq_v[e] && sq_thr[e] == c2r.thr && tag_older_ref(sq_tg[e], c2r.tail) &&
+              sq_cmp[e] && sq_word[e] == c2r.addr[PA_W-1:3];
+      covered = 1'b1;
+      overlap = 1'b0;
+      for (int b = 0; b < 8; b++) begin
+        if (c2r.mask[b] && !sq_msk[e][b]) covered = 1'b0;
+        if (c2r.mask[b] && sq_msk[e][b]) overlap = 1'b1;
+      end
+      n3.full    = match && covered;
+      n3.partial = match && overlap && !covered;
+      n3.fdata   = sq_dat[e];
+      ftag       = sq_tg[e];
+    end else begin
+      n3.full    = 1'b0;
+      n3.partial = 1'b0;
+      ftag       = sq_fp_tag_c2;
+    end
+    head        = alloc_sq_head_tag[c2r.thr*TAG_W+:TAG_W];
+    sptr        = sq_search_ptr[c2r.thr*TAG_W+:TAG_W];
+    stores_left = tag_older_ref(head, c2r.tail);
+    exempt      = n3.full && (!sq_fp_searched_c2 || sq_filt_cnt_c2 == 1);
+    n3.fwait    = !c2r.trap && sq_filt_cnt_c2 != 0 && stores_left && !exempt;
+    if (exp && n3.full && sq_filt_cnt_c2 != 0 && stores_left) begin
+      if (!sq_fp_searched_c2) cnt_exempt_unsearched++;
+      else if (sq_filt_cnt_c2 == 1) cnt_exempt_single++;
+    end
+    n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
+    if (exp) begin
+      check("fwd idx", ldp_fwd_idx_c2 == c2r.idx);
+      check("fwd hit", ldp_fwd_hit_c2 == n3.full);
+      if (n3.full) begin
+        check("fwd tag", ldp_fwd_tag_c2 == ftag);
+        cnt_fwd_hit_c2++;
+      end
+    end else begin
+      check("fwd hit without valid", !ldp_fwd_hit_c2);
+    end
+
+    // C3 outcome
+    exp = c3r.v && !killed_ref(c3r.thr, c3r.rob);
+    if (c3r.v && killed_ref(c3r.thr, c3r.rob)) cnt_kill_c3++;
+    check("res valid", ldp_res_valid_c3 == exp);
+    if (c3r.trap) kind = RES_TRAP;
+    else if (c3r.partial) kind = RES_WAIT_STORE;
+    else if (c3r.fwait) kind = RES_WAIT_DRAIN;
+    else if (c3r.full) kind = RES_BOUND;
+    else if (l1ld_resp_valid && l1ld_resp_status == LD_RESP_HIT) kind = RES_BOUND;
+    else if (l1ld_resp_valid && l1ld_resp_status == LD_RESP_MISS) kind = RES_MISS;
+    else kind = RES_REPLAY;
+    word = c3r.full ? c3r.fdata : l1ld_resp_data;
+    n4   = '{default: '0};
+    if (exp) begin
+      cnt_kind[kind]++;
+      check("res idx", ldp_res_idx_c3 == c3r.idx);
+      check($sformatf("res kind %0d exp %0d", ldp_res_kind_c3, kind), ldp_res_kind_c3 == kind);
+      if (kind == RES_MISS) check("res mshr", ldp_res_mshr_c3 == l1ld_resp_mshr);
+      if (kind == RES_WAIT_STORE || kind == RES_WAIT_DRAIN)
+        check("res wait tag", ldp_res_wait_tag_c3 == c3r.wtag);
+      check("fwd event", ldp_fwd_event == (kind == RES_BOUND && c3r.full));
+      if (ldp_fwd_event) cnt_fwd++;
+      if (kind == RES_BOUND || kind == RES_TRAP) begin
+        n4.v     = 1'b1;
+        n4.thr   = c3r.thr;
+        n4.rob   = c3r.rob;
+        n4.trap  = c3r.trap;
+        n4.cause = c3r.cause;
+        n4.data  = c3r.trap ? '0 : extract(word, int'(c3r.addr[2:0]), c3r.size, c3r.sgn);
+        if (!c3r.trap && n4.data[63]) cnt_neg++;
+      end
+    end else begin
+      check("fwd event without result", !ldp_fwd_event);
+    end
+
+    // C4 writeback
+    exp = c4r.v && !killed_ref(c4r.thr, c4r.rob);
+    if (c4r.v && killed_ref(c4r.thr, c4r.rob)) cnt_kill_c4++;
+    check("wb valid", wb_valid == exp);
+    if (exp) begin
+      check("wb thread", wb_thread == c4r.thr);
+      check("wb rob tag", wb_rob_tag == c4r.rob);
+      check("wb trap", wb_trap == c4r.trap);
+      check($sformatf("wb data %h exp %h", wb_data, c4r.data), wb_data == c4r.data);
+      if (c4r.trap) check("wb cause", wb_cause == c4r.cause);
+    end
+
+    // advance the reference pipeline
+    if (a1r.v && killed_ref(a1r.thr, a1r.rob)) cnt_kill_a1++;
+    if (a0r.v && entry_ok_ref(a0r.idx, a0r.thr, a0r.rob) && killed_ref(a0r.thr, a0r.rob))
+      cnt_kill_a0++;
+    if (a0r.v && !entry_ok_ref(a0r.idx, a0r.thr, a0r.rob)) cnt_ag_drop++;
+    a2r   = a1r;
+    a2r.v = a1r.v && !killed_ref(a1r.thr, a1r.rob);
+    a1r   = a0r;
+    a1r.v = a0r.v && entry_ok_ref(a0r.idx, a0r.thr, a0r.rob) && !killed_ref(a0r.thr, a0r.rob);
+    c4r   = n4;
+    c3r   = n3;
+    c2r   = c1r;
+    c2r.v = c1r.v && !killed_ref(c1r.thr, c1r.rob);
+    req_d2 = req_d1;
+    req_d1 = l1ld_req_valid;
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+  initial begin
+    errors = 0;
+    a0r = '{default: '0};
+    a1r = '{default: '0};
+    a2r = '{default: '0};
+    c1r = '{default: '0};
+    c2r = '{default: '0};
+    c3r = '{default: '0};
+    c4r = '{default: '0};
+    req_d1 = 1'b0;
+    req_d2 = 1'b0;
+    rst_n = 1'b0;
+    ldop_valid = 1'b0;
+    lq_rd_valid_c1 = 1'b0;
+    alloc_flush_f1 = 1'b0;
+    l1ld_resp_valid = 1'b0;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      lq_valid[i] = 1'b1;
+      lq_thread[i] = TID_W'($urandom);
+      lq_rob_tag[i*ROB_TAG_W+:ROB_TAG_W] = ROB_TAG_W'($urandom);
+      lq_size[i*SIZE_W+:SIZE_W] = SIZE_W'($urandom);
+    end
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      sq_v[i] = 1'b0;
+    end
+    repeat (RESET_LEN) @(posedge clk);
+    #1 rst_n = 1'b1;
+    for (int cyc = 0; cyc < CYCLES; cyc++) begin
+      drive_cycle();
+      #1;
+      check_cycle();
+      @(posedge clk);
+      #1;
+    end
+
+    $display("ag writes %0d (misaligned %0d, fault %0d), dropped on arrival %0d, at a2 %0d",
+             cnt_ag_wr, cnt_ag_misalign, cnt_ag_fault, cnt_ag_drop, cnt_ag_late_alloc);
+    $display("kills a0 %0d a1 %0d a2 %0d c1 %0d c2 %0d c3 %0d c4 %0d", cnt_kill_a0, cnt_kill_a1,
+             cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4);
+    $display("outcomes bound %0d miss %0d replay %0d wait-store %0d wait-drain %0d trap %0d",
+             cnt_kind[RES_BOUND], cnt_kind[RES_MISS], cnt_kind[RES_REPLAY],
+             cnt_kind[RES_WAIT_STORE], cnt_kind[RES_WAIT_DRAIN], cnt_kind[RES_TRAP]);
+    $display("compares %0d, c2 full forwards %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
+             cnt_cmp, cnt_fwd_hit_c2, cnt_fwd, cnt_exempt_unsearched, cnt_exempt_single, cnt_neg);
+
+    check("case not reached", cnt_ag_wr > 0 && cnt_ag_misalign > 0 && cnt_ag_fault > 0 &&
+          cnt_ag_drop > 0 && cnt_ag_late_alloc > 0);
+    check("kill not reached", cnt_kill_a0 > 0 && cnt_kill_a1 > 0 && cnt_kill_a2 > 0 &&
+          cnt_kill_c1 > 0 && cnt_kill_c2 > 0 && cnt_kill_c3 > 0 && cnt_kill_c4 > 0);
+    check("outcome not reached", cnt_kind[RES_BOUND] > 0 && cnt_kind[RES_MISS] > 0 &&
+          cnt_kind[RES_REPLAY] > 0 && cnt_kind[RES_WAIT_STORE] > 0 &&
+          cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
+    check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
+          cnt_exempt_single > 0 && cnt_neg > 0);
+
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS: %0d cycles", CYCLES);
+    $finish;
+  end
+
+endmodule

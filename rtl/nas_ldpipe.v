@@ -1,0 +1,671 @@
+// =============================================================================
+// nas_ldpipe.v : load pipe, address generation to writeback
+// =============================================================================
+
+module nas_ldpipe (
+    clk,
+    rst_n,
+    ldop_valid,
+    ldop_lq_idx,
+    ldop_thread,
+    ldop_rob_tag,
+    ldop_base,
+    ldop_imm,
+    lq_valid,
+    lq_thread,
+    lq_rob_tag,
+    lq_size,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    alloc_sq_head_tag,
+    lq_rd_valid_c1,
+    lq_rd_idx_c1,
+    lq_rd_thread_c1,
+    lq_rd_rob_tag_c1,
+    lq_rd_addr_c1,
+    lq_rd_mask_c1,
+    lq_rd_size_c1,
+    lq_rd_signed_c1,
+    lq_rd_store_tail_c1,
+    lq_rd_fp_c1,
+    lq_rd_trap_c1,
+    lq_rd_cause_c1,
+    sq_fp_valid_c2,
+    sq_fp_thread_c2,
+    sq_fp_tag_c2,
+    sq_fp_addr_c2,
+    sq_fp_mask_c2,
+    sq_fp_data_c2,
+    sq_fp_completed_c2,
+    sq_fp_searched_c2,
+    sq_filt_cnt_c2,
+    sq_search_ptr,
+    l1ld_resp_valid,
+    l1ld_resp_status,
+    l1ld_resp_data,
+    l1ld_resp_mshr,
+    l1ld_req_valid,
+    l1ld_req_addr,
+    l1ld_req_thread,
+    l1ld_req_lock,
+    ldp_ag_wr_a2,
+    ldp_ag_idx_a2,
+    ldp_ag_addr_a2,
+    ldp_ag_mask_a2,
+    ldp_ag_trap_a2,
+    ldp_ag_cause_a2,
+    ldp_filt_rd_c1,
+    ldp_filt_thread_c1,
+    ldp_filt_addr_c1,
+    ldp_fp_c2,
+    ldp_fwd_valid_c2,
+    ldp_fwd_idx_c2,
+    ldp_fwd_hit_c2,
+    ldp_fwd_tag_c2,
+    ldp_res_valid_c3,
+    ldp_res_idx_c3,
+    ldp_res_kind_c3,
+    ldp_res_mshr_c3,
+    ldp_res_wait_tag_c3,
+    wb_valid,
+    wb_thread,
+    wb_rob_tag,
+    wb_data,
+    wb_trap,
+    wb_cause,
+    ldp_sq_cmp_event,
+    ldp_fwd_event
+);
+
+  parameter integer PIPE_ID = 0;
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input  wire                                clk;
+  input  wire                                rst_n;
+
+  // load operands
+  input  wire                                ldop_valid;
+  input  wire [LQ_IDX_W-1:0]                 ldop_lq_idx;
+  input  wire [TID_W-1:0]                    ldop_thread;
+  input  wire [ROB_TAG_W-1:0]                ldop_rob_tag;
+  input  wire [VA_W-1:0]                     ldop_base;
+  input  wire [IMM_W-1:0]                    ldop_imm;
+
+  // LQ entry state
+  input  wire [LQ_ENTRIES-1:0]               lq_valid;
+  input  wire [LQ_ENTRIES*TID_W-1:0]         lq_thread;
+  input  wire [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
+  input  wire [LQ_ENTRIES*SIZE_W-1:0]        lq_size;
+
+  // registered flush and SQ head
+  input  wire                                alloc_flush_f1;
+  input  wire [TID_W-1:0]                    alloc_flush_thread_f1;
+  input  wire [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  wire [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
+
+  // LQ read of the granted entry
+  input  wire                                lq_rd_valid_c1;
+  input  wire [LQ_IDX_W-1:0]                 lq_rd_idx_c1;
+  input  wire [TID_W-1:0]                    lq_rd_thread_c1;
+  input  wire [ROB_TAG_W-1:0]                lq_rd_rob_tag_c1;
+  input  wire [PA_W-1:0]                     lq_rd_addr_c1;
+  input  wire [MASK_W-1:0]                   lq_rd_mask_c1;
+  input  wire [SIZE_W-1:0]                   lq_rd_size_c1;
+  input  wire                                lq_rd_signed_c1;
+  input  wire [TAG_W-1:0]                    lq_rd_store_tail_c1;
+  input  wire [SQ_ENTRIES-1:0]               lq_rd_fp_c1;
+  input  wire                                lq_rd_trap_c1;
+  input  wire [CAUSE_W-1:0]                  lq_rd_cause_c1;
+
+  // SQ entry read through the FP, filter and search pointer
+  input  wire                                sq_fp_valid_c2;
+  input  wire [TID_W-1:0]                    sq_fp_thread_c2;
+  input  wire [TAG_W-1:0]                    sq_fp_tag_c2;
+  input  wire [WORD_ADDR_W-1:0]              sq_fp_addr_c2;
+  input  wire [MASK_W-1:0]                   sq_fp_mask_c2;
+  input  wire [DATA_W-1:0]                   sq_fp_data_c2;
+  input  wire                                sq_fp_completed_c2;
+  input  wire                                sq_fp_searched_c2;
+  input  wire [FILTER_CNT_W-1:0]             sq_filt_cnt_c2;
+  input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
+
+  // L1 load response
+  input  wire                                l1ld_resp_valid;
+  input  wire [L1_STATUS_W-1:0]              l1ld_resp_status;
+  input  wire [DATA_W-1:0]                   l1ld_resp_data;
+  input  wire [MSHR_W-1:0]                   l1ld_resp_mshr;
+
+  // L1 load request
+  output wire                                l1ld_req_valid;
+  output wire [PA_W-1:0]                     l1ld_req_addr;
+  output wire [TID_W-1:0]                    l1ld_req_thread;
+  output wire                                l1ld_req_lock;
+
+  // LQ address write
+  output wire                                ldp_ag_wr_a2;
+  output wire [LQ_IDX_W-1:0]                 ldp_ag_idx_a2;
+  output wire [PA_W-1:0]                     ldp_ag_addr_a2;
+  output wire [MASK_W-1:0]                   ldp_ag_mask_a2;
+  output wire                                ldp_ag_trap_a2;
+  output wire [CAUSE_W-1:0]                  ldp_ag_cause_a2;
+
+  // filter read
+  output wire                                ldp_filt_rd_c1;
+  output wire [TID_W-1:0]                    ldp_filt_thread_c1;
+  output wire [WORD_ADDR_W-1:0]              ldp_filt_addr_c1;
+
+  // FP read and forward outcome
+  output wire [SQ_ENTRIES-1:0]               ldp_fp_c2;
+  output wire                                ldp_fwd_valid_c2;
+  output wire [LQ_IDX_W-1:0]                 ldp_fwd_idx_c2;
+  output wire                                ldp_fwd_hit_c2;
+  output wire [TAG_W-1:0]                    ldp_fwd_tag_c2;
+
+  // load outcome
+  output wire                                ldp_res_valid_c3;
+  output wire [LQ_IDX_W-1:0]                 ldp_res_idx_c3;
+  output wire [RES_KIND_W-1:0]               ldp_res_kind_c3;
+  output wire [MSHR_W-1:0]                   ldp_res_mshr_c3;
+  output wire [TAG_W-1:0]                    ldp_res_wait_tag_c3;
+
+  // writeback
+  output wire                                wb_valid;
+  output wire [TID_W-1:0]                    wb_thread;
+  output wire [ROB_TAG_W-1:0]                wb_rob_tag;
+  output wire [DATA_W-1:0]                   wb_data;
+  output wire                                wb_trap;
+  output wire [CAUSE_W-1:0]                  wb_cause;
+
+  // events
+  output wire                                ldp_sq_cmp_event;
+  output wire                                ldp_fwd_event;
+
+  // ===========================================================================
+  // Age compares
+  // ===========================================================================
+
+  // ROB tag a is older than b
+  function automatic rob_older;
+    input [ROB_TAG_W-1:0] a;
+    input [ROB_TAG_W-1:0] b;
+    reg   [ROB_TAG_W-1:0] diff;
+    begin
+      diff      = a - b;
+      rob_older = diff[ROB_TAG_W-1];
+    end
+  endfunction
+
+  // store tag a is older than b
+  function automatic tag_older;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    reg   [TAG_W-1:0] diff;
+    begin
+      diff      = a - b;
+      tag_older = diff[TAG_W-1];
+    end
+  endfunction
+
+  // op is removed by the registered flush this cycle
+  function automatic flush_hit;
+    input                 flush;
+    input [TID_W-1:0]     flush_thread;
+    input [ROB_TAG_W-1:0] flush_rob_tag;
+    input [TID_W-1:0]     thread;
+    input [ROB_TAG_W-1:0] rob_tag;
+    begin
+      flush_hit = flush && (thread == flush_thread) && !rob_older(rob_tag, flush_rob_tag);
+    end
+  endfunction
+
+  // ===========================================================================
+  // A0: operand arrival
+  // ===========================================================================
+  // The entry is checked on arrival as well as in A2. An operand of a flushed
+  // load may arrive after its entry was freed and just before it is given to a
+  // new load with the same ROB tag, which the A2 check alone would accept.
+  wire                                       a0_entry_match;
+  wire                                       a0_kill;
+  wire                                       a0_take;
+
+  assign a0_entry_match = lq_valid[ldop_lq_idx] &&
+                          (lq_thread[ldop_lq_idx*TID_W+:TID_W] == ldop_thread) &&
+                          (lq_rob_tag[ldop_lq_idx*ROB_TAG_W+:ROB_TAG_W] == ldop_rob_tag);
+
+  assign a0_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             ldop_thread, ldop_rob_tag);
+
+  assign a0_take = ldop_valid && a0_entry_match && !a0_kill;
+
+  // ===========================================================================
+  // A1: address add
+  // ===========================================================================
+  reg                                        a1_valid_q;
+  reg  [LQ_IDX_W-1:0]                        a1_idx_q;
+  reg  [TID_W-1:0]                           a1_thread_q;
+  reg  [ROB_TAG_W-1:0]                       a1_rob_tag_q;
+  reg  [VA_W-1:0]                            a1_base_q;
+  reg  [IMM_W-1:0]                           a1_imm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q   <= 1'b0;
+      a1_idx_q     <= {LQ_IDX_W{1'b0}};
+      a1_thread_q  <= {TID_W{1'b0}};
+      a1_rob_tag_q <= {ROB_TAG_W{1'b0}};
+    end else begin
+      a1_valid_q <= a0_take;
+      if (a0_take) begin
+        a1_idx_q     <= ldop_lq_idx;
+        a1_thread_q  <= ldop_thread;
+        a1_rob_tag_q <= ldop_rob_tag;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a0_take) begin
+      a1_base_q <= ldop_base;
+      a1_imm_q  <= ldop_imm;
+    end
+  end
+
+  wire                                       a1_kill;
+  wire                                       a1_pass;
+  wire [VA_W-1:0]                            a1_addr;
+
+  assign a1_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             a1_thread_q, a1_rob_tag_q);
+  assign a1_pass = a1_valid_q && !a1_kill;
+  assign a1_addr = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+
+  // ===========================================================================
+  // A2: checks, byte mask and LQ write
+  // ===========================================================================
+  reg                                        a2_valid_q;
+  reg  [LQ_IDX_W-1:0]                        a2_idx_q;
+  reg  [TID_W-1:0]                           a2_thread_q;
+  reg  [ROB_TAG_W-1:0]                       a2_rob_tag_q;
+  reg  [VA_W-1:0]                            a2_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a2_valid_q   <= 1'b0;
+      a2_idx_q     <= {LQ_IDX_W{1'b0}};
+      a2_thread_q  <= {TID_W{1'b0}};
+      a2_rob_tag_q <= {ROB_TAG_W{1'b0}};
+    end else begin
+      a2_valid_q <= a1_pass;
+      if (a1_pass) begin
+        a2_idx_q     <= a1_idx_q;
+        a2_thread_q  <= a1_thread_q;
+        a2_rob_tag_q <= a1_rob_tag_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a1_pass) begin
+      a2_addr_q <= a1_addr;
+    end
+  end
+
+  wire [SIZE_W-1:0]                          a2_size;
+  wire [WORD_OFS_W-1:0]                      a2_offset;
+  wire                                       a2_misaligned;
+  wire                                       a2_fault;
+  wire                                       a2_trap;
+  reg  [MASK_W-1:0]                          a2_size_mask;
+  wire                                       a2_entry_match;
+  wire                                       a2_kill;
+
+  assign a2_size   = lq_size[a2_idx_q*SIZE_W+:SIZE_W];
+  assign a2_offset = a2_addr_q[WORD_OFS_W-1:0];
+
+  assign a2_misaligned = ((a2_size == SIZE_HALF) && a2_offset[0]) ||
+                         ((a2_size == SIZE_WORD) && (a2_offset[1:0] != 2'b00)) ||
+                         ((a2_size == SIZE_DOUBLE) && (a2_offset != 3'b000));
+  assign a2_fault      = |a2_addr_q[VA_W-1:PA_W];
+  assign a2_trap       = a2_misaligned || a2_fault;
+
+  always @(*) begin
+    case (a2_size)
+      SIZE_BYTE: a2_size_mask = 8'h01;
+      SIZE_HALF: a2_size_mask = 8'h03;
+      SIZE_WORD: a2_size_mask = 8'h0f;
+      default:   a2_size_mask = 8'hff;
+    endcase
+  end
+
+  assign a2_entry_match = lq_valid[a2_idx_q] &&
+                          (lq_thread[a2_idx_q*TID_W+:TID_W] == a2_thread_q) &&
+                          (lq_rob_tag[a2_idx_q*ROB_TAG_W+:ROB_TAG_W] == a2_rob_tag_q);
+
+  assign a2_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             a2_thread_q, a2_rob_tag_q);
+
+  // A trap writes an empty mask, so no store search flags the entry
+  assign ldp_ag_wr_a2    = a2_valid_q && a2_entry_match && !a2_kill;
+  assign ldp_ag_idx_a2   = a2_idx_q;
+  assign ldp_ag_addr_a2  = a2_addr_q[PA_W-1:0];
+  assign ldp_ag_mask_a2  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
+  assign ldp_ag_trap_a2  = a2_trap;
+  assign ldp_ag_cause_a2 = a2_misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_FAULT;
+
+  // ===========================================================================
+  // C1: L1 request and filter read
+  // ===========================================================================
+  wire                                       c1_kill;
+  wire                                       c1_live;
+  wire                                       c1_send;
+
+  assign c1_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             lq_rd_thread_c1, lq_rd_rob_tag_c1);
+  assign c1_live = lq_rd_valid_c1 && !c1_kill;
+  assign c1_send = c1_live && !lq_rd_trap_c1;
+
+  assign l1ld_req_valid  = c1_send;
+  assign l1ld_req_addr   = {lq_rd_addr_c1[PA_W-1:WORD_OFS_W], {WORD_OFS_W{1'b0}}};
+  assign l1ld_req_thread = lq_rd_thread_c1;
+  assign l1ld_req_lock   = 1'b0;
+
+  assign ldp_filt_rd_c1     = c1_send;
+  assign ldp_filt_thread_c1 = lq_rd_thread_c1;
+  assign ldp_filt_addr_c1   = lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
+
+  // ===========================================================================
+  // C2: FP read and single compare
+  // ===========================================================================
+  reg                                        c2_valid_q;
+  reg  [LQ_IDX_W-1:0]                        c2_idx_q;
+  reg  [TID_W-1:0]                           c2_thread_q;
+  reg  [ROB_TAG_W-1:0]                       c2_rob_tag_q;
+  reg  [WORD_ADDR_W-1:0]                     c2_word_q;
+  reg  [WORD_OFS_W-1:0]                      c2_offset_q;
+  reg  [MASK_W-1:0]                          c2_mask_q;
+  reg  [SIZE_W-1:0]                          c2_size_q;
+  reg                                        c2_signed_q;
+  reg  [TAG_W-1:0]                           c2_store_tail_q;
+  reg  [SQ_ENTRIES-1:0]                      c2_fp_q;
+  reg                                        c2_fp_any_q;
+  reg                                        c2_trap_q;
+  reg  [CAUSE_W-1:0]                         c2_cause_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2_valid_q      <= 1'b0;
+      c2_idx_q        <= {LQ_IDX_W{1'b0}};
+      c2_thread_q     <= {TID_W{1'b0}};
+      c2_rob_tag_q    <= {ROB_TAG_W{1'b0}};
+      c2_offset_q     <= {WORD_OFS_W{1'b0}};
+      c2_mask_q       <= {MASK_W{1'b0}};
+      c2_size_q       <= {SIZE_W{1'b0}};
+      c2_signed_q     <= 1'b0;
+      c2_store_tail_q <= {TAG_W{1'b0}};
+      c2_fp_q         <= {SQ_ENTRIES{1'b0}};
+      c2_fp_any_q     <= 1'b0;
+      c2_trap_q       <= 1'b0;
+      c2_cause_q      <= {CAUSE_W{1'b0}};
+    end else begin
+      c2_valid_q  <= c1_live;
+      c2_fp_q     <= c1_send ? lq_rd_fp_c1 : {SQ_ENTRIES{1'b0}};
+      c2_fp_any_q <= c1_send && (|lq_rd_fp_c1);
+      if (c1_live) begin
+        c2_idx_q        <= lq_rd_idx_c1;
+        c2_thread_q     <= lq_rd_thread_c1;
+        c2_rob_tag_q    <= lq_rd_rob_tag_c1;
+        c2_offset_q     <= lq_rd_addr_c1[WORD_OFS_W-1:0];
+        c2_mask_q       <= lq_rd_mask_c1;
+        c2_size_q       <= lq_rd_size_c1;
+        c2_signed_q     <= lq_rd_signed_c1;
+        c2_store_tail_q <= lq_rd_store_tail_c1;
+        c2_trap_q       <= lq_rd_trap_c1;
+        c2_cause_q      <= lq_rd_cause_c1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c1_live) begin
+      c2_word_q <= lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
+    end
+  end
+
+  wire                                       c2_kill;
+  wire                                       c2_pass;
+
+  assign c2_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             c2_thread_q, c2_rob_tag_q);
+  assign c2_pass = c2_valid_q && !c2_kill;
+
+  assign ldp_fp_c2        = c2_fp_q;
+  assign ldp_sq_cmp_event = c2_fp_any_q;
+
+  // store compare
+  wire                                       c2_store_match;
+  wire                                       c2_overlap;
+  wire                                       c2_covered;
+  wire                                       c2_full_forward;
+  wire                                       c2_partial;
+
+  assign c2_store_match = c2_fp_any_q && sq_fp_valid_c2 &&
+                          (sq_fp_thread_c2 == c2_thread_q) &&
+                          tag_older(sq_fp_tag_c2, c2_store_tail_q) &&
+                          sq_fp_completed_c2 &&
+                          (sq_fp_addr_c2 == c2_word_q);
+
+  assign c2_overlap      = |(sq_fp_mask_c2 & c2_mask_q);
+  assign c2_covered      = ((c2_mask_q & ~sq_fp_mask_c2) == {MASK_W{1'b0}});
+  assign c2_full_forward = c2_store_match && c2_covered;
+  assign c2_partial      = c2_store_match && c2_overlap && !c2_covered;
+
+  // searched-store filter
+  wire [TAG_W-1:0]                           c2_head_tag;
+  wire [TAG_W-1:0]                           c2_search_ptr;
+  wire                                       c2_stores_left;
+  wire                                       c2_filter_hit;
+  wire                                       c2_filter_exempt;
+  wire                                       c2_filter_wait;
+  wire [TAG_W-1:0]                           c2_drain_tag;
+  wire [TAG_W-1:0]                           c2_wait_tag;
+
+  assign c2_head_tag    = alloc_sq_head_tag[c2_thread_q*TAG_W+:TAG_W];
+  assign c2_search_ptr  = sq_search_ptr[c2_thread_q*TAG_W+:TAG_W];
+  assign c2_stores_left = tag_older(c2_head_tag, c2_store_tail_q);
+  assign c2_filter_hit  = (sq_filt_cnt_c2 != {FILTER_CNT_W{1'b0}});
+
+  // Searches run in program order, so while the forwarding store is
+  // unsearched every counted store of the thread is older than it and hidden
+  // by its bytes. A count of one with the forwarding store searched is its own.
+  assign c2_filter_exempt = c2_full_forward &&
+                            (!sq_fp_searched_c2 ||
+                             (sq_filt_cnt_c2 == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}));
+
+  assign c2_filter_wait = !c2_trap_q && c2_filter_hit && c2_stores_left && !c2_filter_exempt;
+
+  assign c2_drain_tag = tag_older(c2_search_ptr, c2_store_tail_q) ? c2_search_ptr :
+                                                                   c2_store_tail_q;
+  assign c2_wait_tag  = c2_partial ? (sq_fp_tag_c2 + {{(TAG_W - 1) {1'b0}}, 1'b1}) :
+                                     c2_drain_tag;
+
+  assign ldp_fwd_valid_c2 = c2_pass;
+  assign ldp_fwd_idx_c2   = c2_idx_q;
+  assign ldp_fwd_hit_c2   = c2_pass && c2_full_forward;
+  assign ldp_fwd_tag_c2   = sq_fp_tag_c2;
+
+  // ===========================================================================
+  // C3: outcome, merge and alignment
+  // ===========================================================================
+  reg                                        c3_valid_q;
+  reg  [LQ_IDX_W-1:0]                        c3_idx_q;
+  reg  [TID_W-1:0]                           c3_thread_q;
+  reg  [ROB_TAG_W-1:0]                       c3_rob_tag_q;
+  reg  [WORD_OFS_W-1:0]                      c3_offset_q;
+  reg  [SIZE_W-1:0]                          c3_size_q;
+  reg                                        c3_signed_q;
+  reg                                        c3_trap_q;
+  reg  [CAUSE_W-1:0]                         c3_cause_q;
+  reg                                        c3_partial_q;
+  reg                                        c3_filter_wait_q;
+  reg                                        c3_full_forward_q;
+  reg  [TAG_W-1:0]                           c3_wait_tag_q;
+  reg  [DATA_W-1:0]                          c3_forward_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c3_valid_q        <= 1'b0;
+      c3_idx_q          <= {LQ_IDX_W{1'b0}};
+      c3_thread_q       <= {TID_W{1'b0}};
+      c3_rob_tag_q      <= {ROB_TAG_W{1'b0}};
+      c3_offset_q       <= {WORD_OFS_W{1'b0}};
+      c3_size_q         <= {SIZE_W{1'b0}};
+      c3_signed_q       <= 1'b0;
+      c3_trap_q         <= 1'b0;
+      c3_cause_q        <= {CAUSE_W{1'b0}};
+      c3_partial_q      <= 1'b0;
+      c3_filter_wait_q  <= 1'b0;
+      c3_full_forward_q <= 1'b0;
+      c3_wait_tag_q     <= {TAG_W{1'b0}};
+    end else begin
+      c3_valid_q <= c2_pass;
+      if (c2_pass) begin
+        c3_idx_q          <= c2_idx_q;
+        c3_thread_q       <= c2_thread_q;
+        c3_rob_tag_q      <= c2_rob_tag_q;
+        c3_offset_q       <= c2_offset_q;
+        c3_size_q         <= c2_size_q;
+        c3_signed_q       <= c2_signed_q;
+        c3_trap_q         <= c2_trap_q;
+        c3_cause_q        <= c2_cause_q;
+        c3_partial_q      <= c2_partial;
+        c3_filter_wait_q  <= c2_filter_wait;
+        c3_full_forward_q <= c2_full_forward;
+        c3_wait_tag_q     <= c2_wait_tag;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c2_pass && c2_full_forward) begin
+      c3_forward_data_q <= sq_fp_data_c2;
+    end
+  end
+
+  wire                                       c3_kill;
+  wire                                       c3_pass;
+  wire                                       c3_hit;
+  wire                                       c3_miss;
+  wire                                       c3_waits;
+  wire                                       c3_bind;
+  reg  [RES_KIND_W-1:0]                      c3_kind;
+
+  assign c3_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             c3_thread_q, c3_rob_tag_q);
+  assign c3_pass = c3_valid_q && !c3_kill;
+
+  assign c3_hit   = l1ld_resp_valid && (l1ld_resp_status == LD_RESP_HIT);
+  assign c3_miss  = l1ld_resp_valid && (l1ld_resp_status == LD_RESP_MISS);
+  assign c3_waits = c3_trap_q || c3_partial_q || c3_filter_wait_q;
+  assign c3_bind  = !c3_waits && (c3_full_forward_q || c3_hit);
+
+  // outcome priority
+  always @(*) begin
+    if (c3_trap_q) begin
+      c3_kind = RES_TRAP;
+    end else if (c3_partial_q) begin
+      c3_kind = RES_WAIT_STORE;
+    end else if (c3_filter_wait_q) begin
+      c3_kind = RES_WAIT_DRAIN;
+    end else if (c3_full_forward_q || c3_hit) begin
+      c3_kind = RES_BOUND;
+    end else if (c3_miss) begin
+      c3_kind = RES_MISS;
+    end else begin
+      c3_kind = RES_REPLAY;
+    end
+  end
+
+  assign ldp_res_valid_c3    = c3_pass;
+  assign ldp_res_idx_c3      = c3_idx_q;
+  assign ldp_res_kind_c3     = c3_kind;
+  assign ldp_res_mshr_c3     = l1ld_resp_mshr;
+  assign ldp_res_wait_tag_c3 = c3_wait_tag_q;
+
+  assign ldp_fwd_event = c3_pass && !c3_waits && c3_full_forward_q;
+
+  // A full forward covers every byte of the load, so the store word replaces
+  // the L1 word rather than being merged byte by byte.
+  wire [DATA_W-1:0]                          c3_word;
+  wire [DATA_W-1:0]                          c3_shifted;
+  reg  [DATA_W-1:0]                          c3_value;
+
+  assign c3_word    = c3_full_forward_q ? c3_forward_data_q : l1ld_resp_data;
+  assign c3_shifted = c3_word >> {c3_offset_q, 3'b000};
+
+  // sign or zero extension
+  always @(*) begin
+    case (c3_size_q)
+      SIZE_BYTE: c3_value = {{(DATA_W - 8) {c3_signed_q && c3_shifted[7]}}, c3_shifted[7:0]};
+      SIZE_HALF: c3_value = {{(DATA_W - 16) {c3_signed_q && c3_shifted[15]}}, c3_shifted[15:0]};
+      SIZE_WORD: c3_value = {{(DATA_W - 32) {c3_signed_q && c3_shifted[31]}}, c3_shifted[31:0]};
+      default:   c3_value = c3_shifted;
+    endcase
+  end
+
+  // ===========================================================================
+  // C4: writeback
+  // ===========================================================================
+  reg                                        c4_valid_q;
+  reg  [TID_W-1:0]                           c4_thread_q;
+  reg  [ROB_TAG_W-1:0]                       c4_rob_tag_q;
+  reg                                        c4_trap_q;
+  reg  [CAUSE_W-1:0]                         c4_cause_q;
+  reg  [DATA_W-1:0]                          c4_data_q;
+
+  wire                                       c3_write;
+
+  assign c3_write = c3_pass && (c3_trap_q || c3_bind);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c4_valid_q   <= 1'b0;
+      c4_thread_q  <= {TID_W{1'b0}};
+      c4_rob_tag_q <= {ROB_TAG_W{1'b0}};
+      c4_trap_q    <= 1'b0;
+      c4_cause_q   <= {CAUSE_W{1'b0}};
+    end else begin
+      c4_valid_q <= c3_write;
+      if (c3_write) begin
+        c4_thread_q  <= c3_thread_q;
+        c4_rob_tag_q <= c3_rob_tag_q;
+        c4_trap_q    <= c3_trap_q;
+        c4_cause_q   <= c3_cause_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c3_write) begin
+      c4_data_q <= c3_trap_q ? {DATA_W{1'b0}} : c3_value;
+    end
+  end
+
+  wire                                       c4_kill;
+
+  assign c4_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                             c4_thread_q, c4_rob_tag_q);
+
+  assign wb_valid   = c4_valid_q && !c4_kill;
+  assign wb_thread  = c4_thread_q;
+  assign wb_rob_tag = c4_rob_tag_q;
+  assign wb_data    = c4_data_q;
+  assign wb_trap    = c4_trap_q;
+  assign wb_cause   = c4_cause_q;
+
+endmodule
