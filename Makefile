@@ -1,0 +1,255 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration check, models and mutants
+# =============================================================================
+#
+# Every rule runs from the repository root and writes under build/.
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+MAKEFLAGS     += --no-builtin-rules --no-print-directory
+
+# -----------------------------------------------------------------------------
+# Design and file lists
+# -----------------------------------------------------------------------------
+DUT_TOP       := nas_lsu
+TB_TOP        := tb
+DUT_CLOCK     := clk
+DUT_RESET     := rst_n
+RTL_F         := rtl/nas_lsu.f
+RTL_SIM_F     := rtl/nas_lsu_sim.f
+TB_F          := dv/tb.f
+TEST_LIST     := dv/tests.txt
+TIMESCALE     := 1ns/1ps
+
+# Predictor RAM macro and the team's own model of it
+RAM_MACRO     := fakeram7_2048x39
+RAM_MODEL     := rtl/sim/$(RAM_MACRO).v
+
+# ASAP7 platform of the stock OpenROAD flow
+FLOW_HOME     ?= /opt/orfs/flow
+PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR       := $(PLATFORM_DIR)/lib/NLDM
+RAM_MACRO_V   := $(PLATFORM_DIR)/verilog/$(RAM_MACRO).v
+SYNTH_LIBS    := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+                   AO_RVT_SS_nldm_211120.lib.gz \
+                   INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   OA_RVT_SS_nldm_211120.lib.gz \
+                   SEQ_RVT_SS_nldm_220123.lib \
+                   SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(LIB_DIR)/$(RAM_MACRO).lib
+SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# -----------------------------------------------------------------------------
+# Build folders and limits
+# -----------------------------------------------------------------------------
+BUILD         := build
+LINT_DIR      := $(BUILD)/lint
+TEST_DIR      := $(BUILD)/test
+ELAB_DIR      := $(BUILD)/elab
+MUTANT_DIR    := $(BUILD)/mutants
+NPROC         := $(shell nproc)
+
+# Wall-clock limit of one test run in seconds
+RUN_TIMEOUT   ?= 300
+
+# -----------------------------------------------------------------------------
+# Tools
+# -----------------------------------------------------------------------------
+include tools/tools.mk
+
+VERILATOR     ?= verilator
+SLANG         ?= slang
+VLT_WAIVERS   := rtl/lint.vlt
+SLANG_WAIVERS := rtl/lint_slang.f
+
+REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
+                 make g++ perl python3 awk grep sed timeout nproc tar
+
+.PHONY: all lint test elab model mutants clean check-tools versions test-runs
+
+all: lint test elab
+
+check-tools:
+	@missing=0; \
+	for exe in $(REQUIRED_EXES); do \
+	  if ! command -v $$exe > /dev/null 2>&1; then echo "missing tool: $$exe"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+versions:
+	@for cmd in $(TOOL_VERSION_CMDS) "$(VERILATOR) --version" "$(SLANG) --version"; do \
+	  echo "$$cmd: $$($$cmd 2>&1 | head -n 1)"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+# The synthesizable list is read with the RAM model as a library, so only the
+# modules that the design instantiates are checked.
+VLT_LINT      := $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS)
+SLANG_LINT    := $(SLANG) --quiet -Werror -f $(SLANG_WAIVERS)
+
+LINT_CMDS := \
+  "verilator-rtl|$(VLT_LINT) --Mdir $(LINT_DIR)/rtl --top-module $(DUT_TOP) -f $(RTL_F) -v $(RAM_MODEL)" \
+  "verilator-tb|$(VLT_LINT) --Mdir $(LINT_DIR)/tb --timing --timescale $(TIMESCALE) --top-module $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F)" \
+  "slang-rtl|$(SLANG_LINT) --top $(DUT_TOP) -f $(RTL_F) -v $(RAM_MODEL)" \
+  "slang-tb|$(SLANG_LINT) --timescale $(TIMESCALE) --top $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F)"
+
+lint: check-tools
+	@rm -rf $(LINT_DIR); mkdir -p $(LINT_DIR)
+	@failed=0; passed=0; \
+	for entry in $(LINT_CMDS); do \
+	  name=$${entry%%|*}; cmd=$${entry#*|}; \
+	  echo "$$cmd"; \
+	  if $$cmd > $(LINT_DIR)/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "PASS  lint $$name"; \
+	  else \
+	    failed=$$((failed + 1)); cat $(LINT_DIR)/$$name.log; echo "FAIL  lint $$name"; \
+	  fi; \
+	done; \
+	echo "lint: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Every line of the test list runs in the simulator and in Verilator. Verilator
+# builds the testbench once. The simulator builds one image a run, because its
+# random start state cannot share a compile (see tools/README.rst).
+VL_DIR        := $(TEST_DIR)/verilator
+VL_BIN        := $(VL_DIR)/obj/tb_sim
+VL_BUILD      := $(VERILATOR) --binary --timing --assert \
+                 --x-initial unique --x-assign unique \
+                 --timescale $(TIMESCALE) $(VLT_WAIVERS) \
+                 --top-module $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F) \
+                 --Mdir $(VL_DIR)/obj -o tb_sim --build-jobs $(NPROC)
+VL_RUN_ERROR_RE := ^%Error
+
+# Verilator runs on behind $$finish to the next wait, so a TEST PASSED line
+# printed after it does not count
+VL_RUN_END_RE   := Verilog [$$]finish
+
+# Run identifiers are NAME.SEED, written by the list check below
+-include $(TEST_DIR)/runs.mk
+SIM_VERDICTS  := $(addprefix $(TEST_DIR)/sim/,$(addsuffix .verdict,$(RUN_IDS)))
+VL_VERDICTS   := $(addprefix $(VL_DIR)/,$(addsuffix .verdict,$(RUN_IDS)))
+
+# $(call JUDGE_RUN,COMMAND,ERROR_RE,END_RE): runs one line of the list with a
+# wall-clock limit and writes "PASS|FAIL SECONDS [REASON]" to the target. A
+# TEST PASSED line counts only before the first line that matches END_RE.
+define JUDGE_RUN
+@id=$*; name=$${id%.*}; seed=$${id##*.}; log=$(@:.verdict=.log); \
+start=$$(date +%s); rc=0; \
+timeout -k 10 $(RUN_TIMEOUT) $(1) > $$log 2>&1 < /dev/null || rc=$$?; \
+seconds=$$(( $$(date +%s) - start )); \
+if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL $$seconds wall-clock time-out of $(RUN_TIMEOUT) s"; \
+elif [ $$rc -ne 0 ]; then verdict="FAIL $$seconds exit code $$rc"; \
+elif grep -q 'TEST FAILED' $$log; then verdict="FAIL $$seconds TEST FAILED line"; \
+elif grep -Eq '$(2)' $$log; then verdict="FAIL $$seconds error message"; \
+elif ! awk -v end_re='$(3)' '/^TEST PASSED( |$$)/ && !ended { found = 1 } \
+  end_re != "" && $$0 ~ end_re { ended = 1 } END { exit !found }' $$log; then \
+  verdict="FAIL $$seconds no TEST PASSED line before the end of the run"; \
+else verdict="PASS $$seconds"; fi; \
+echo "$$verdict" > $@
+endef
+
+test: check-tools
+	@rm -rf $(TEST_DIR)/sim $(TEST_DIR)/sim.check $(VL_DIR)/*.verdict $(VL_DIR)/*.log
+	@mkdir -p $(TEST_DIR)/sim $(VL_DIR)
+	@[ -f $(TEST_LIST) ] || { echo "test: $(TEST_LIST) is missing"; exit 1; }
+	@awk 'BEGIN { status = 0 } \
+	  /^[[:space:]]*(#|$$)/ { next } \
+	  $$0 !~ /^[A-Za-z0-9_]+[[:space:]]+[0-9]+([[:space:]]+known)?[[:space:]]*$$/ { \
+	    printf "test: %s:%d: unparsed line: %s\n", FILENAME, NR, $$0 > "/dev/stderr"; status = 1; next } \
+	  seen[$$1 "." $$2]++ { \
+	    printf "test: %s:%d: %s seed %s is listed twice\n", FILENAME, NR, $$1, $$2 > "/dev/stderr"; status = 1; next } \
+	  { print $$1, $$2, ($$3 == "known" ? "known" : "-") } \
+	  END { exit status }' $(TEST_LIST) > $(TEST_DIR)/runs.txt
+	@[ -s $(TEST_DIR)/runs.txt ] || { echo "test: $(TEST_LIST) lists no run"; exit 1; }
+	@awk '{ ids = ids " " $$1 "." $$2 } END { print "RUN_IDS :=" ids }' \
+	  $(TEST_DIR)/runs.txt > $(TEST_DIR)/runs.mk
+	@echo "test: $$(wc -l < $(TEST_DIR)/runs.txt) runs in each simulator, $(NPROC) jobs"
+	@$(MAKE) -k -j$(NPROC) test-runs || true
+	@passed=0; failed=0; known=0; \
+	while read -r name seed mark; do \
+	  for sim in sim verilator; do \
+	    if [ $$sim = sim ]; then verdict_file=$(TEST_DIR)/sim/$$name.$$seed.verdict; \
+	    else verdict_file=$(VL_DIR)/$$name.$$seed.verdict; fi; \
+	    if [ -s $$verdict_file ]; then read -r status seconds reason < $$verdict_file; \
+	    else status=FAIL; seconds=-; reason="not run (build failed)"; fi; \
+	    note=""; [ $$mark = known ] && note=" (known issue)"; \
+	    printf '%-4s  %-9s  %-32s  seed %-10s  %4s s  %s%s\n' \
+	      "$$status" "$$sim" "$$name" "$$seed" "$$seconds" "$${reason:-}" "$$note"; \
+	    if [ $$status = PASS ]; then passed=$$((passed + 1)); \
+	    elif [ $$mark = known ]; then known=$$((known + 1)); \
+	    else failed=$$((failed + 1)); fi; \
+	  done; \
+	done < $(TEST_DIR)/runs.txt; \
+	echo "known issues failing: $$known"; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-runs: $(SIM_VERDICTS) $(VL_VERDICTS)
+
+$(TEST_DIR)/sim.check:
+	@echo "$(SIM_CHECK)"
+	@if $(SIM_CHECK) > $(TEST_DIR)/sim.check.log 2>&1; then touch $@; \
+	else cat $(TEST_DIR)/sim.check.log; echo "test: the simulator build failed"; exit 1; fi
+
+$(VL_BIN): FORCE
+	@echo "$(VL_BUILD)"
+	@if $(VL_BUILD) > $(VL_DIR)/build.log 2>&1; then tail -n 3 $(VL_DIR)/build.log; \
+	else cat $(VL_DIR)/build.log; rm -f $@; echo "test: the Verilator build failed"; exit 1; fi
+
+$(TEST_DIR)/sim/%.verdict: $(TEST_DIR)/sim.check
+	$(call JUDGE_RUN,$(call SIM_RUN,$$seed,+test=$$name +seed=$$seed),$(SIM_RUN_ERROR_RE),)
+
+# Verilator takes a seed of 0 as a request for a fresh one, so it gets SEED + 1
+$(VL_DIR)/%.verdict: $(VL_BIN)
+	$(call JUDGE_RUN,$(VL_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$((seed + 1)),$(VL_RUN_ERROR_RE),$(VL_RUN_END_RE))
+
+FORCE:
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab: check-tools
+	@rm -rf $(ELAB_DIR); mkdir -p $(ELAB_DIR)
+	@echo "$(ELAB_CMD)"
+	@rc=0; $(ELAB_CMD) > $(ELAB_DIR)/elab.log 2>&1 || rc=$$?; echo $$rc > $(ELAB_DIR)/elab.rc
+	@cat $(ELAB_DIR)/elab.log
+	@if ( $(call ELAB_VERDICT,$(ELAB_DIR)/elab.log,$(ELAB_DIR)/elab.rc) ); \
+	then echo "elab: 1 passed, 0 failed"; else echo "elab: 0 passed, 1 failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Protocol models
+# -----------------------------------------------------------------------------
+MODEL_MK := model/model.mk
+ifneq ($(wildcard $(MODEL_MK)),)
+include $(MODEL_MK)
+else
+model:
+	@echo "model: $(MODEL_MK) is missing"; exit 1
+endif
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Each mutant is applied to a copy of the sources under build/mutants and run
+# against its own test. Only a failing test counts as a kill.
+mutants: check-tools
+	@MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(RUN_TIMEOUT) \
+	MUTANT_TEST_LIST=$(TEST_LIST) \
+	MUTANT_SIM_CHECK='$(SIM_CHECK)' \
+	MUTANT_SIM_RUN='$(call SIM_RUN,@SEED@,+test=@TEST@ +seed=@SEED@)' \
+	MUTANT_BUILD_ERROR_RE='$(SIM_BUILD_ERROR_RE)' \
+	MUTANT_RUN_ERROR_RE='$(SIM_RUN_ERROR_RE)' \
+	dv/mutants/run.py dv/mutants/mutants.tsv
+
+# -----------------------------------------------------------------------------
+# Clean
+# -----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD)
