@@ -67,7 +67,7 @@ SLANG_WAIVERS := rtl/lint_slang.f
 REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
                  make g++ perl python3 awk grep sed timeout nproc tar
 
-.PHONY: all lint test elab model mutants clean check-tools versions test-runs
+.PHONY: all lint test elab mutants clean check-tools versions test-runs
 
 all: lint test elab
 
@@ -226,12 +226,14 @@ elab: check-tools
 # -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
+# model/model.mk defines the model target and its rules
 MODEL_MK := model/model.mk
-ifneq ($(wildcard $(MODEL_MK)),)
+ifneq ($(shell grep -s '^model *:' $(MODEL_MK)),)
 include $(MODEL_MK)
 else
+.PHONY: model
 model:
-	@echo "model: $(MODEL_MK) is missing"; exit 1
+	@echo "model: $(MODEL_MK) is missing or has no model rule"; exit 1
 endif
 
 # -----------------------------------------------------------------------------
