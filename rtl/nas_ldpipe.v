@@ -214,13 +214,13 @@ module nas_ldpipe (
 
   // op is removed by the registered flush this cycle
   function automatic flush_hit;
-    input                 flush;
-    input [TID_W-1:0]     flush_thread;
-    input [ROB_TAG_W-1:0] flush_rob_tag;
+    input                 kill_valid;
+    input [TID_W-1:0]     kill_thread;
+    input [ROB_TAG_W-1:0] kill_rob_tag;
     input [TID_W-1:0]     thread;
     input [ROB_TAG_W-1:0] rob_tag;
     begin
-      flush_hit = flush && (thread == flush_thread) && !rob_older(rob_tag, flush_rob_tag);
+      flush_hit = kill_valid && (thread == kill_thread) && !rob_older(rob_tag, kill_rob_tag);
     end
   endfunction
 
