@@ -1,0 +1,367 @@
+// =============================================================================
+// nas_alloc_sva.sv : bound checker for nas_alloc
+// =============================================================================
+
+module nas_alloc_sva (
+    clk,
+    rst_n,
+    disp_valid,
+    disp_thread,
+    disp_ready,
+    disp_resp_valid,
+    disp_resp_lq_idx,
+    disp_resp_sq_idx,
+    cmt_valid,
+    flush_valid,
+    flush_thread,
+    flush_rob_tag,
+    lq_flush_kill,
+    sq_flush_kill,
+    sq_free,
+    sq_free_thread,
+    sq_free_idx,
+    pred_hold_req,
+    amo_disp_ready,
+    alloc_accept_d0,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
+    alloc_load_tag_d0,
+    alloc_sq_wr_d0,
+    alloc_sq_idx_d0,
+    alloc_store_tag_d0,
+    alloc_store_count_d0,
+    alloc_lq_commit,
+    alloc_lq_commit_idx,
+    alloc_sq_commit,
+    alloc_sq_commit_idx,
+    alloc_sq_head_tag,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    alloc_hold_ack,
+    lq_free_q,
+    sq_free_q,
+    lq_count_q,
+    sq_count_q,
+    lq_total_q,
+    sq_total_q,
+    load_head_q,
+    load_tail_q,
+    store_head_q,
+    store_commit_q,
+    store_tail_q,
+    load_ring_q,
+    store_ring_q,
+    load_head_entry_q,
+    store_commit_entry_q,
+    ready_q,
+    cmt_store0,
+    cmt_store1_raw
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  localparam CMT_SLOTS = DISP_SLOTS;
+
+  input wire                                clk;
+  input wire                                rst_n;
+  input wire [DISP_SLOTS-1:0]               disp_valid;
+  input wire [DISP_SLOTS*TID_W-1:0]         disp_thread;
+  input wire [NAS_THREADS-1:0]              disp_ready;
+  input wire [DISP_SLOTS-1:0]               disp_resp_valid;
+  input wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
+  input wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
+  input wire [CMT_SLOTS-1:0]                cmt_valid;
+  input wire                                flush_valid;
+  input wire [TID_W-1:0]                    flush_thread;
+  input wire [ROB_TAG_W-1:0]                flush_rob_tag;
+  input wire [LQ_ENTRIES-1:0]               lq_flush_kill;
+  input wire [SQ_ENTRIES-1:0]               sq_flush_kill;
+  input wire                                sq_free;
+  input wire [TID_W-1:0]                    sq_free_thread;
+  input wire [SQ_IDX_W-1:0]                 sq_free_idx;
+  input wire                                pred_hold_req;
+  input wire [NAS_THREADS-1:0]              amo_disp_ready;
+  input wire [DISP_SLOTS-1:0]               alloc_accept_d0;
+  input wire [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
+  input wire [DISP_SLOTS*LQ_IDX_W-1:0]      alloc_lq_idx_d0;
+  input wire [DISP_SLOTS*TAG_W-1:0]         alloc_load_tag_d0;
+  input wire [DISP_SLOTS-1:0]               alloc_sq_wr_d0;
+  input wire [DISP_SLOTS*SQ_IDX_W-1:0]      alloc_sq_idx_d0;
+  input wire [DISP_SLOTS*TAG_W-1:0]         alloc_store_tag_d0;
+  input wire [DISP_SLOTS*DIST_W-1:0]        alloc_store_count_d0;
+  input wire [CMT_SLOTS-1:0]                alloc_lq_commit;
+  input wire [CMT_SLOTS*LQ_IDX_W-1:0]       alloc_lq_commit_idx;
+  input wire                                alloc_sq_commit;
+  input wire [SQ_IDX_W-1:0]                 alloc_sq_commit_idx;
+  input wire [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
+  input wire                                alloc_flush_f1;
+  input wire [TID_W-1:0]                    alloc_flush_thread_f1;
+  input wire [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input wire                                alloc_hold_ack;
+  input wire [LQ_ENTRIES-1:0]               lq_free_q;
+  input wire [SQ_ENTRIES-1:0]               sq_free_q;
+  input wire [NAS_THREADS*LQ_CNT_W-1:0]     lq_count_q;
+  input wire [NAS_THREADS*SQ_CNT_W-1:0]     sq_count_q;
+  input wire [LQ_CNT_W-1:0]                 lq_total_q;
+  input wire [SQ_CNT_W-1:0]                 sq_total_q;
+  input wire [NAS_THREADS*TAG_W-1:0]        load_head_q;
+  input wire [NAS_THREADS*TAG_W-1:0]        load_tail_q;
+  input wire [NAS_THREADS*TAG_W-1:0]        store_head_q;
+  input wire [NAS_THREADS*TAG_W-1:0]        store_commit_q;
+  input wire [NAS_THREADS*TAG_W-1:0]        store_tail_q;
+  input wire [NAS_THREADS*TAG_SPAN*LQ_IDX_W-1:0] load_ring_q;
+  input wire [NAS_THREADS*TAG_SPAN*SQ_IDX_W-1:0] store_ring_q;
+  input wire [NAS_THREADS*CMT_SLOTS*LQ_IDX_W-1:0] load_head_entry_q;
+  input wire [NAS_THREADS*SQ_IDX_W-1:0]     store_commit_entry_q;
+  input wire [NAS_THREADS-1:0]              ready_q;
+  input wire                                cmt_store0;
+  input wire                                cmt_store1_raw;
+
+  // ===========================================================================
+  // Shadow views
+  // ===========================================================================
+  // Every live ring position of both threads is mapped back to its entry.
+  // The union must equal the allocated set, and the number of live positions
+  // must equal its size, so no entry is leaked, duplicated or shared.
+  logic [LQ_ENTRIES-1:0] lq_mapped;
+  logic [SQ_ENTRIES-1:0] sq_mapped;
+  logic [LQ_ENTRIES-1:0] lq_mapped_flushed;
+  logic [SQ_ENTRIES-1:0] sq_mapped_flushed;
+  int unsigned           lq_live;
+  int unsigned           sq_live;
+  int unsigned           lq_used;
+  int unsigned           sq_used;
+  logic                  head_entry_error;
+  logic                  lq_suffix_error;
+  logic                  sq_suffix_error;
+  logic                  count_error;
+  logic                  reserve_error;
+
+  function automatic int unsigned tag_dist(input logic [TAG_W-1:0] younger,
+                                           input logic [TAG_W-1:0] older);
+    logic [TAG_W-1:0] diff;
+    diff = younger - older;
+    return int'(diff);
+  endfunction
+
+  function automatic int unsigned at_least(input int unsigned value, input int unsigned floor);
+    return (value < floor) ? floor : value;
+  endfunction
+
+  always_comb begin
+    logic [TAG_W-1:0]  pos;
+    logic [LQ_IDX_W-1:0] lq_entry;
+    logic [SQ_IDX_W-1:0] sq_entry;
+    logic              seen_kill;
+    int unsigned       span;
+
+    pos              = '0;
+    lq_entry         = '0;
+    sq_entry         = '0;
+    lq_mapped        = '0;
+    sq_mapped        = '0;
+    lq_mapped_flushed = '0;
+    sq_mapped_flushed = '0;
+    lq_live          = 0;
+    sq_live          = 0;
+    lq_used          = $countones(~lq_free_q);
+    sq_used          = $countones(~sq_free_q);
+    head_entry_error = 1'b0;
+    lq_suffix_error  = 1'b0;
+    sq_suffix_error  = 1'b0;
+    count_error      = 1'b0;
+    reserve_error    = 1'b0;
+
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      // loads, oldest first
+      span      = tag_dist(load_tail_q[t*TAG_W+:TAG_W], load_head_q[t*TAG_W+:TAG_W]);
+      seen_kill = 1'b0;
+      if (span != lq_count_q[t*LQ_CNT_W+:LQ_CNT_W]) count_error = 1'b1;
+      if (span > LQ_ENTRIES - LQ_MIN) count_error = 1'b1;
+      for (int k = 0; k < TAG_SPAN; k++) begin
+        if (k < span) begin
+          pos      = load_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
+          lq_entry = load_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*LQ_IDX_W+:LQ_IDX_W];
+          lq_mapped[lq_entry] = 1'b1;
+          lq_live++;
+          if (k < CMT_SLOTS &&
+              load_head_entry_q[(t*CMT_SLOTS+k)*LQ_IDX_W+:LQ_IDX_W] != lq_entry) begin
+            head_entry_error = 1'b1;
+          end
+          if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+            lq_mapped_flushed[lq_entry] = 1'b1;
+            if (seen_kill && !lq_flush_kill[lq_entry]) lq_suffix_error = 1'b1;
+            seen_kill = seen_kill | lq_flush_kill[lq_entry];
+          end
+        end
+      end
+
+      // stores, oldest first; committed ones are never killed
+      span      = tag_dist(store_tail_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]);
+      seen_kill = 1'b0;
+      if (span != sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]) count_error = 1'b1;
+      if (span > SQ_ENTRIES - SQ_MIN) count_error = 1'b1;
+      if (tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]) > span) begin
+        count_error = 1'b1;
+      end
+      for (int k = 0; k < TAG_SPAN; k++) begin
+        if (k < span) begin
+          pos      = store_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
+          sq_entry = store_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*SQ_IDX_W+:SQ_IDX_W];
+          sq_mapped[sq_entry] = 1'b1;
+          sq_live++;
+          if (pos == store_commit_q[t*TAG_W+:TAG_W] &&
+              store_commit_entry_q[t*SQ_IDX_W+:SQ_IDX_W] != sq_entry) begin
+            head_entry_error = 1'b1;
+          end
+          if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+            sq_mapped_flushed[sq_entry] = 1'b1;
+            if (seen_kill && !sq_flush_kill[sq_entry]) sq_suffix_error = 1'b1;
+            if (sq_flush_kill[sq_entry] &&
+                tag_dist(pos, store_head_q[t*TAG_W+:TAG_W]) <
+                tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W])) begin
+              sq_suffix_error = 1'b1;
+            end
+            seen_kill = seen_kill | sq_flush_kill[sq_entry];
+          end
+        end
+      end
+    end
+
+    if (lq_total_q != lq_count_q[0+:LQ_CNT_W] + lq_count_q[LQ_CNT_W+:LQ_CNT_W]) count_error = 1'b1;
+    if (sq_total_q != sq_count_q[0+:SQ_CNT_W] + sq_count_q[SQ_CNT_W+:SQ_CNT_W]) count_error = 1'b1;
+
+    // each thread keeps its minimum: max(c0, MIN) + max(c1, MIN) <= entries
+    if (at_least(lq_count_q[0+:LQ_CNT_W], LQ_MIN) + at_least(lq_count_q[LQ_CNT_W+:LQ_CNT_W], LQ_MIN)
+        > LQ_ENTRIES) begin
+      reserve_error = 1'b1;
+    end
+    if (at_least(sq_count_q[0+:SQ_CNT_W], SQ_MIN) + at_least(sq_count_q[SQ_CNT_W+:SQ_CNT_W], SQ_MIN)
+        > SQ_ENTRIES) begin
+      reserve_error = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Free lists, counts and rings
+  // ===========================================================================
+  a_lq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
+      lq_mapped == ~lq_free_q && lq_live == lq_used && lq_used == lq_total_q);
+  a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
+      sq_mapped == ~sq_free_q && sq_live == sq_used && sq_used == sq_total_q);
+  a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
+  a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);
+  a_head_entries: assert property (@(posedge clk) disable iff (!rst_n) !head_entry_error);
+  a_head_tag: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_head_tag == store_head_q);
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  a_ready_low_in_reset: assert property (@(posedge clk) !rst_n |-> disp_ready == '0);
+  a_hold_ack: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_hold_ack == $past(pred_hold_req));
+  a_hold_blocks: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_hold_ack |-> ready_q == '0 && alloc_accept_d0 == '0);
+
+  genvar slot;
+  genvar thread;
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread++) begin : g_thread
+      // ready promises room for two more ops of any mix on both queues
+      a_ready_fits: assert property (@(posedge clk) disable iff (!rst_n)
+          ready_q[thread] |->
+          lq_total_q <= LQ_ENTRIES - DISP_SLOTS &&
+          lq_count_q[thread*LQ_CNT_W+:LQ_CNT_W] <= LQ_ENTRIES - LQ_MIN - DISP_SLOTS &&
+          sq_total_q <= SQ_ENTRIES - DISP_SLOTS &&
+          sq_count_q[thread*SQ_CNT_W+:SQ_CNT_W] <= SQ_ENTRIES - SQ_MIN - DISP_SLOTS);
+      a_ready_amo: assert property (@(posedge clk) disable iff (!rst_n)
+          !amo_disp_ready[thread] |-> !disp_ready[thread]);
+      a_ready_after_flush: assert property (@(posedge clk) disable iff (!rst_n)
+          flush_valid && flush_thread == thread |=> !ready_q[thread]);
+      a_no_alloc_in_f1: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_flush_f1 && alloc_flush_thread_f1 == thread |-> !ready_q[thread]);
+    end
+
+    for (slot = 0; slot < DISP_SLOTS; slot++) begin : g_slot
+      a_accept_ready: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_accept_d0[slot] |->
+          disp_valid[slot] && disp_ready[disp_thread[slot*TID_W+:TID_W]] &&
+          !(flush_valid && flush_thread == disp_thread[slot*TID_W+:TID_W]));
+      a_wr_accepted: assert property (@(posedge clk) disable iff (!rst_n)
+          (alloc_lq_wr_d0[slot] || alloc_sq_wr_d0[slot]) |-> alloc_accept_d0[slot]);
+      a_lq_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+          !(alloc_lq_wr_d0[slot] && alloc_sq_wr_d0[slot]));
+      a_lq_take_free: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_wr_d0[slot] |-> lq_free_q[alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W]]);
+      a_sq_take_free: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_sq_wr_d0[slot] |->
+          alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W] < SQ_ENTRIES &&
+          sq_free_q[alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W]]);
+      a_store_count: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_wr_d0[slot] |->
+          alloc_store_count_d0[slot*DIST_W+:DIST_W] <= SQ_ENTRIES - SQ_MIN);
+      a_resp: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_accept_d0[slot] |=> disp_resp_valid[slot] &&
+          (!$past(alloc_lq_wr_d0[slot]) ||
+           disp_resp_lq_idx[slot*LQ_IDX_W+:LQ_IDX_W] ==
+           $past(alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W])) &&
+          (!$past(alloc_sq_wr_d0[slot]) ||
+           disp_resp_sq_idx[slot*SQ_IDX_W+:SQ_IDX_W] ==
+           $past(alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W])));
+      a_resp_only: assert property (@(posedge clk) disable iff (!rst_n)
+          disp_resp_valid[slot] |-> $past(alloc_accept_d0[slot]));
+      a_commit_allocated: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_commit[slot] |->
+          !lq_free_q[alloc_lq_commit_idx[slot*LQ_IDX_W+:LQ_IDX_W]] &&
+          !(alloc_flush_f1 && lq_flush_kill[alloc_lq_commit_idx[slot*LQ_IDX_W+:LQ_IDX_W]]));
+      a_commit_slot_valid: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_commit[slot] |-> cmt_valid[slot]);
+    end
+  endgenerate
+
+  a_lq_two_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+      &alloc_lq_wr_d0 |-> alloc_lq_idx_d0[0+:LQ_IDX_W] != alloc_lq_idx_d0[LQ_IDX_W+:LQ_IDX_W]);
+  a_sq_two_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+      &alloc_sq_wr_d0 |-> alloc_sq_idx_d0[0+:SQ_IDX_W] != alloc_sq_idx_d0[SQ_IDX_W+:SQ_IDX_W]);
+  a_slot1_tags: assert property (@(posedge clk) disable iff (!rst_n)
+      &alloc_accept_d0 && disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W] |->
+      alloc_load_tag_d0[TAG_W+:TAG_W] == alloc_load_tag_d0[0+:TAG_W] + TAG_W'(alloc_lq_wr_d0[0]) &&
+      alloc_store_tag_d0[TAG_W+:TAG_W] == alloc_store_tag_d0[0+:TAG_W] + TAG_W'(alloc_sq_wr_d0[0]));
+
+  // ===========================================================================
+  // Commit, drain and flush
+  // ===========================================================================
+  a_lq_commit_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+      &alloc_lq_commit |->
+      alloc_lq_commit_idx[0+:LQ_IDX_W] != alloc_lq_commit_idx[LQ_IDX_W+:LQ_IDX_W]);
+  a_one_store_commit: assert property (@(posedge clk) disable iff (!rst_n)
+      !(cmt_store0 && cmt_store1_raw));
+  a_sq_commit_allocated: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_commit |-> !sq_free_q[alloc_sq_commit_idx]);
+  a_drain_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+      sq_free |->
+      !sq_free_q[sq_free_idx] &&
+      store_head_q[sq_free_thread*TAG_W+:TAG_W] != store_commit_q[sq_free_thread*TAG_W+:TAG_W] &&
+      store_ring_q[(sq_free_thread*TAG_SPAN+
+                    store_head_q[sq_free_thread*TAG_W+:TAG_IDX_W])*SQ_IDX_W+:SQ_IDX_W] ==
+      sq_free_idx);
+  a_flush_reg: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_flush_f1 == $past(flush_valid) &&
+      (!alloc_flush_f1 || (alloc_flush_thread_f1 == $past(flush_thread) &&
+                           alloc_flush_rob_tag_f1 == $past(flush_rob_tag))));
+  a_kill_only_f1: assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_flush_f1 |-> lq_flush_kill == '0 && sq_flush_kill == '0);
+  a_kill_allocated: assert property (@(posedge clk) disable iff (!rst_n)
+      (lq_flush_kill & lq_free_q) == '0 && (sq_flush_kill & sq_free_q) == '0);
+  a_lq_kill_suffix: assert property (@(posedge clk) disable iff (!rst_n) !lq_suffix_error);
+  a_sq_kill_suffix: assert property (@(posedge clk) disable iff (!rst_n) !sq_suffix_error);
+  a_kill_thread: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_flush_f1 |->
+      (lq_flush_kill & ~lq_mapped_flushed) == '0 && (sq_flush_kill & ~sq_mapped_flushed) == '0);
+
+endmodule
+
+bind nas_alloc nas_alloc_sva u_sva (.*);

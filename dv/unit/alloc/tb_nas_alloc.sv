@@ -1,0 +1,727 @@
+// =============================================================================
+// tb_nas_alloc.sv : self-checking unit test of nas_alloc
+// =============================================================================
+
+module tb_nas_alloc;
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  localparam ROB_LIMIT   = 120;
+  localparam CYCLES      = 40000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                               clk;
+  logic                               rst_n;
+  logic [DISP_SLOTS-1:0]              disp_valid;
+  logic [DISP_SLOTS*TID_W-1:0]        disp_thread;
+  logic [DISP_SLOTS*KIND_W-1:0]       disp_kind;
+  wire  [NAS_THREADS-1:0]             disp_ready;
+  wire  [DISP_SLOTS-1:0]              disp_resp_valid;
+  wire  [DISP_SLOTS*LQ_IDX_W-1:0]     disp_resp_lq_idx;
+  wire  [DISP_SLOTS*SQ_IDX_W-1:0]     disp_resp_sq_idx;
+  logic [DISP_SLOTS-1:0]              cmt_valid;
+  logic [DISP_SLOTS*TID_W-1:0]        cmt_thread;
+  logic [DISP_SLOTS*ROB_TAG_W-1:0]    cmt_rob_tag;
+  logic                               flush_valid;
+  logic [TID_W-1:0]                   flush_thread;
+  logic [ROB_TAG_W-1:0]               flush_rob_tag;
+  logic [LQ_ENTRIES*ROB_TAG_W-1:0]    lq_rob_tag;
+  logic [LQ_ENTRIES-1:0]              lq_flush_kill;
+  logic [SQ_ENTRIES*ROB_TAG_W-1:0]    sq_rob_tag;
+  logic [SQ_ENTRIES-1:0]              sq_flush_kill;
+  logic                               sq_free;
+  logic [TID_W-1:0]                   sq_free_thread;
+  logic [SQ_IDX_W-1:0]                sq_free_idx;
+  logic                               pred_hold_req;
+  logic [NAS_THREADS-1:0]             amo_disp_ready;
+  wire  [DISP_SLOTS-1:0]              alloc_accept_d0;
+  wire  [DISP_SLOTS-1:0]              alloc_lq_wr_d0;
+  wire  [DISP_SLOTS*LQ_IDX_W-1:0]     alloc_lq_idx_d0;
+  wire  [DISP_SLOTS*TAG_W-1:0]        alloc_load_tag_d0;
+  wire  [DISP_SLOTS-1:0]              alloc_sq_wr_d0;
+  wire  [DISP_SLOTS*SQ_IDX_W-1:0]     alloc_sq_idx_d0;
+  wire  [DISP_SLOTS*TAG_W-1:0]        alloc_store_tag_d0;
+  wire  [DISP_SLOTS*DIST_W-1:0]       alloc_store_count_d0;
+  wire  [DISP_SLOTS-1:0]              alloc_lq_commit;
+  wire  [DISP_SLOTS*LQ_IDX_W-1:0]     alloc_lq_commit_idx;
+  wire                                alloc_sq_commit;
+  wire  [SQ_IDX_W-1:0]                alloc_sq_commit_idx;
+  wire  [NAS_THREADS*TAG_W-1:0]       alloc_sq_head_tag;
+  wire                                alloc_flush_f1;
+  wire  [TID_W-1:0]                   alloc_flush_thread_f1;
+  wire  [ROB_TAG_W-1:0]               alloc_flush_rob_tag_f1;
+  wire                                alloc_hold_ack;
+
+  nas_alloc u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .disp_valid            (disp_valid),
+      .disp_thread           (disp_thread),
+      .disp_kind             (disp_kind),
+      .disp_ready            (disp_ready),
+      .disp_resp_valid       (disp_resp_valid),
+      .disp_resp_lq_idx      (disp_resp_lq_idx),
+      .disp_resp_sq_idx      (disp_resp_sq_idx),
+      .cmt_valid             (cmt_valid),
+      .cmt_thread            (cmt_thread),
+      .cmt_rob_tag           (cmt_rob_tag),
+      .flush_valid           (flush_valid),
+      .flush_thread          (flush_thread),
+      .flush_rob_tag         (flush_rob_tag),
+      .lq_rob_tag            (lq_rob_tag),
+      .lq_flush_kill         (lq_flush_kill),
+      .sq_rob_tag            (sq_rob_tag),
+      .sq_flush_kill         (sq_flush_kill),
+      .sq_free               (sq_free),
+      .sq_free_thread        (sq_free_thread),
+      .sq_free_idx           (sq_free_idx),
+      .pred_hold_req         (pred_hold_req),
+      .amo_disp_ready        (amo_disp_ready),
+      .alloc_accept_d0       (alloc_accept_d0),
+      .alloc_lq_wr_d0        (alloc_lq_wr_d0),
+      .alloc_lq_idx_d0       (alloc_lq_idx_d0),
+      .alloc_load_tag_d0     (alloc_load_tag_d0),
+      .alloc_sq_wr_d0        (alloc_sq_wr_d0),
+      .alloc_sq_idx_d0       (alloc_sq_idx_d0),
+      .alloc_store_tag_d0    (alloc_store_tag_d0),
+      .alloc_store_count_d0  (alloc_store_count_d0),
+      .alloc_lq_commit       (alloc_lq_commit),
+      .alloc_lq_commit_idx   (alloc_lq_commit_idx),
+      .alloc_sq_commit       (alloc_sq_commit),
+      .alloc_sq_commit_idx   (alloc_sq_commit_idx),
+      .alloc_sq_head_tag     (alloc_sq_head_tag),
+      .alloc_flush_f1        (alloc_flush_f1),
+      .alloc_flush_thread_f1 (alloc_flush_thread_f1),
+      .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .alloc_hold_ack        (alloc_hold_ack)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  typedef struct {
+    int kind;
+    int rob;
+    int lq;
+    int sq;
+    int born;
+  } op_t;
+
+  typedef struct {
+    int idx;
+    int tag;
+  } store_t;
+
+  op_t    rob_list   [NAS_THREADS][$];
+  store_t sq_list    [NAS_THREADS][$];
+  int     next_rob   [NAS_THREADS];
+  int     load_tail  [NAS_THREADS];
+  int     store_tail [NAS_THREADS];
+  int     parity     [NAS_THREADS];
+  bit     lq_busy    [LQ_ENTRIES];
+  int     lq_thr     [LQ_ENTRIES];
+  int     lq_rob     [LQ_ENTRIES];
+  bit     sq_busy    [SQ_ENTRIES];
+  int     sq_thr     [SQ_ENTRIES];
+  int     sq_rob     [SQ_ENTRIES];
+  bit     sq_cmt     [SQ_ENTRIES];
+  bit     ready_pred [NAS_THREADS];
+  bit     hold_prev;
+  bit     flush_prev;
+  int     flush_prev_thread;
+  int     flush_prev_tag;
+  bit     resp_valid_exp [DISP_SLOTS];
+  int     resp_lq_exp    [DISP_SLOTS];
+  int     resp_sq_exp    [DISP_SLOTS];
+
+  int     cycle;
+  int     errors;
+  int     phase;
+  int     stat_loads;
+  int     stat_stores;
+  int     stat_lq_commits;
+  int     stat_sq_commits;
+  int     stat_drains;
+  int     stat_flushes;
+  int     stat_lq_kills;
+  int     stat_sq_kills;
+  int     stat_parity [2];
+  int     stat_pool_max [NAS_THREADS];
+  int     stat_min_reached;
+  bit     in_reset;
+  bit     skip_wait;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic int lq_count(input int t);
+    int n = 0;
+    for (int e = 0; e < LQ_ENTRIES; e++) if (lq_busy[e] && lq_thr[e] == t) n++;
+    return n;
+  endfunction
+
+  function automatic int sq_count(input int t);
+    int n = 0;
+    for (int e = 0; e < SQ_ENTRIES; e++) if (sq_busy[e] && sq_thr[e] == t) n++;
+    return n;
+  endfunction
+
+  function automatic int at_least(input int value, input int floor);
+    return (value < floor) ? floor : value;
+  endfunction
+
+  // two more ops of the thread fit without eating the other thread's minimum
+  function automatic bit fits_two(input int own, input int other, input int entries,
+                                  input int minimum);
+    return at_least(own + 2, minimum) + at_least(other, minimum) <= entries;
+  endfunction
+
+  function automatic bit younger_or_same(input int tag, input int ref_tag);
+    return ((tag - ref_tag) & 8'hff) < 128;
+  endfunction
+
+  task automatic model_reset();
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      rob_list[t].delete();
+      sq_list[t].delete();
+      next_rob[t]   = $urandom_range(0, 255);
+      load_tail[t]  = 0;
+      store_tail[t] = 0;
+      parity[t]     = 0;
+      ready_pred[t] = 1'b0;
+    end
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      lq_busy[e] = 1'b0;
+      lq_rob[e]  = 0;
+    end
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      sq_busy[e] = 1'b0;
+      sq_cmt[e]  = 1'b0;
+      sq_rob[e]  = 0;
+    end
+    for (int s = 0; s < DISP_SLOTS; s++) resp_valid_exp[s] = 1'b0;
+    hold_prev  = 1'b0;
+    flush_prev = 1'b0;
+  endtask
+
+  task automatic drive_idle();
+    disp_valid     = '0;
+    disp_thread    = '0;
+    disp_kind      = '0;
+    cmt_valid      = '0;
+    cmt_thread     = '0;
+    cmt_rob_tag    = '0;
+    flush_valid    = 1'b0;
+    flush_thread   = '0;
+    flush_rob_tag  = '0;
+    lq_flush_kill  = '0;
+    sq_flush_kill  = '0;
+    sq_free        = 1'b0;
+    sq_free_thread = '0;
+    sq_free_idx    = '0;
+    pred_hold_req  = 1'b0;
+    amo_disp_ready = '1;
+  endtask
+
+  // ===========================================================================
+  // Stimulus knobs per phase
+  // ===========================================================================
+  // phase 0: balanced random traffic
+  // phase 1: thread 0 never commits, so it fills its share and the pool
+  // phase 2: many flushes
+  // phase 3: hold and AMO back-pressure, single thread bursts
+  int pct_disp;
+  int pct_commit [NAS_THREADS];
+  int pct_flush;
+  int pct_drain;
+  int pct_hold;
+  int pct_amo_low;
+
+  task automatic set_phase(input int p);
+    phase = p;
+    case (p)
+      0: begin
+        pct_disp = 80; pct_commit[0] = 60; pct_commit[1] = 60; pct_flush = 2;
+        pct_drain = 60; pct_hold = 2; pct_amo_low = 2;
+      end
+      1: begin
+        pct_disp = 90; pct_commit[0] = 0; pct_commit[1] = 50; pct_flush = 0;
+        pct_drain = 70; pct_hold = 0; pct_amo_low = 0;
+      end
+      2: begin
+        pct_disp = 90; pct_commit[0] = 40; pct_commit[1] = 40; pct_flush = 12;
+        pct_drain = 50; pct_hold = 1; pct_amo_low = 1;
+      end
+      default: begin
+        pct_disp = 70; pct_commit[0] = 50; pct_commit[1] = 50; pct_flush = 3;
+        pct_drain = 50; pct_hold = 10; pct_amo_low = 15;
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Main loop
+  // ===========================================================================
+  int  cmt_pick_thread [DISP_SLOTS];
+  int  cmt_pick_pos    [DISP_SLOTS];
+  int  drain_thread;
+  int  flush_pos;
+  int  kill_lq_count;
+  int  kill_sq_count;
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    stat_loads = 0; stat_stores = 0; stat_lq_commits = 0; stat_sq_commits = 0;
+    stat_drains = 0; stat_flushes = 0; stat_lq_kills = 0; stat_sq_kills = 0;
+    stat_parity[0] = 0; stat_parity[1] = 0;
+    stat_pool_max[0] = 0; stat_pool_max[1] = 0; stat_min_reached = 0;
+    lq_rob_tag = '0;
+    sq_rob_tag = '0;
+    drive_idle();
+    model_reset();
+    set_phase(0);
+    rst_n    = 1'b1;
+    in_reset = 1'b1;
+    #1;
+    rst_n    = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n     = 1'b1;
+    in_reset  = 1'b0;
+    skip_wait = 1'b1;
+
+    // the first cycle after each reset release is checked like any other
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      if (!skip_wait) begin
+        @(posedge clk);
+        #1;
+      end
+      skip_wait = 1'b0;
+
+      if (cycle == 8000) set_phase(1);
+      if (cycle == 14000) set_phase(0);
+      if (cycle == 20000) set_phase(2);
+      if (cycle == 28000) set_phase(3);
+      if (cycle == 34000) set_phase(0);
+
+      // reset in mid-traffic
+      if (cycle == 24000) begin
+        rst_n = 1'b0;
+        in_reset = 1'b1;
+        drive_idle();
+        #1;
+        if (disp_ready != '0) fail("ready high in reset");
+        model_reset();
+        @(posedge clk);
+        #1;
+        if (disp_ready != '0) fail("ready high in reset");
+        rst_n     = 1'b1;
+        in_reset  = 1'b0;
+        skip_wait = 1'b1;
+        continue;
+      end
+
+      // -----------------------------------------------------------------------
+      // Apply the model state to the queue-side inputs
+      // -----------------------------------------------------------------------
+      for (int e = 0; e < LQ_ENTRIES; e++) lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = lq_rob[e];
+      for (int e = 0; e < SQ_ENTRIES; e++) sq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = sq_rob[e];
+      drive_idle();
+
+      // ready and hold seen this cycle
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        amo_disp_ready[t] = ($urandom_range(0, 99) >= pct_amo_low);
+      end
+      if (alloc_hold_ack != hold_prev) fail("hold ack does not follow the request");
+
+      // killed entries of the registered flush
+      kill_lq_count = 0;
+      kill_sq_count = 0;
+      if (alloc_flush_f1) begin
+        if (!flush_prev || alloc_flush_thread_f1 != flush_prev_thread ||
+            alloc_flush_rob_tag_f1 != flush_prev_tag) begin
+          fail("registered flush mismatch");
+        end
+        for (int e = 0; e < LQ_ENTRIES; e++) begin
+          if (lq_busy[e] && lq_thr[e] == alloc_flush_thread_f1 &&
+              younger_or_same(lq_rob[e], alloc_flush_rob_tag_f1)) begin
+            lq_flush_kill[e] = 1'b1;
+            kill_lq_count++;
+          end
+        end
+        for (int e = 0; e < SQ_ENTRIES; e++) begin
+          if (sq_busy[e] && !sq_cmt[e] && sq_thr[e] == alloc_flush_thread_f1 &&
+              younger_or_same(sq_rob[e], alloc_flush_rob_tag_f1)) begin
+            sq_flush_kill[e] = 1'b1;
+            kill_sq_count++;
+          end
+        end
+      end else if (flush_prev) begin
+        fail("registered flush missing");
+      end
+
+      // commits: the oldest ops of a thread, at most one store
+      begin
+        int  taken [NAS_THREADS];
+        bit  store_taken;
+        taken[0] = 0;
+        taken[1] = 0;
+        store_taken = 1'b0;
+        for (int s = 0; s < DISP_SLOTS; s++) begin
+          int t;
+          cmt_pick_pos[s] = -1;
+          t = $urandom_range(0, NAS_THREADS - 1);
+          cmt_pick_thread[s] = t;
+          if ($urandom_range(0, 99) < pct_commit[t] && rob_list[t].size() > taken[t]) begin
+            op_t op;
+            op = rob_list[t][taken[t]];
+            if (op.born <= cycle - 2 && !(op.kind == KIND_STORE && store_taken)) begin
+              cmt_valid[s] = 1'b1;
+              cmt_thread[s*TID_W+:TID_W] = t;
+              cmt_rob_tag[s*ROB_TAG_W+:ROB_TAG_W] = op.rob;
+              cmt_pick_pos[s] = taken[t];
+              taken[t]++;
+              if (op.kind == KIND_STORE) store_taken = 1'b1;
+            end
+          end
+          if (!cmt_valid[s] && $urandom_range(0, 99) < 3) begin
+            // a commit that names no queue entry
+            cmt_valid[s] = 1'b1;
+            cmt_thread[s*TID_W+:TID_W] = t;
+            cmt_rob_tag[s*ROB_TAG_W+:ROB_TAG_W] = next_rob[t] + 8'd77;
+          end
+        end
+
+        // flush among the ops left after this cycle's commits
+        flush_pos = -1;
+        if ($urandom_range(0, 99) < pct_flush) begin
+          int t;
+          t = $urandom_range(0, NAS_THREADS - 1);
+          flush_pos = $urandom_range(taken[t], rob_list[t].size());
+          flush_valid   = 1'b1;
+          flush_thread  = t;
+          flush_rob_tag = (flush_pos < rob_list[t].size()) ? rob_list[t][flush_pos].rob :
+              next_rob[t];
+        end
+      end
+
+      // drain of the oldest committed store of a thread
+      drain_thread = -1;
+      if ($urandom_range(0, 99) < pct_drain) begin
+        int t;
+        t = $urandom_range(0, NAS_THREADS - 1);
+        if (sq_list[t].size() > 0 && sq_cmt[sq_list[t][0].idx]) begin
+          drain_thread   = t;
+          sq_free        = 1'b1;
+          sq_free_thread = t;
+          sq_free_idx    = sq_list[t][0].idx;
+        end
+      end
+
+      // hold request
+      pred_hold_req = ($urandom_range(0, 99) < pct_hold);
+
+      // dispatch
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        int t;
+        int r;
+        t = (phase == 3 && cycle % 64 < 32) ? (cycle / 64) % 2 : $urandom_range(0, 1);
+        r = $urandom_range(0, 99);
+        // in phase 1 thread 0 is load heavy, so it reaches its LQ share first
+        if (phase == 1 && t == 0) r = (r < 70) ? 0 : r;
+        disp_thread[s*TID_W+:TID_W] = t;
+        disp_kind[s*KIND_W+:KIND_W] = (r < 45) ? KIND_LOAD : (r < 80) ? KIND_STORE :
+            (r < 85) ? KIND_LR : (r < 90) ? KIND_SC : (r < 95) ? KIND_AMO : KIND_FENCE;
+        disp_valid[s] = ($urandom_range(0, 99) < pct_disp) &&
+            (rob_list[t].size() < ROB_LIMIT - 2);
+      end
+
+      #1;
+
+      // -----------------------------------------------------------------------
+      // Check outputs against the model
+      // -----------------------------------------------------------------------
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (disp_ready[t] != (ready_pred[t] & amo_disp_ready[t])) begin
+          fail($sformatf("ready[%0d] is %0d, expected %0d", t, disp_ready[t],
+                         ready_pred[t] & amo_disp_ready[t]));
+        end
+      end
+      if (alloc_hold_ack && disp_ready != '0) fail("ready high under hold ack");
+
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (disp_resp_valid[s] != resp_valid_exp[s]) fail("response valid mismatch");
+        if (resp_valid_exp[s] && resp_lq_exp[s] >= 0 &&
+            disp_resp_lq_idx[s*LQ_IDX_W+:LQ_IDX_W] != resp_lq_exp[s]) begin
+          fail("response LQ index mismatch");
+        end
+        if (resp_valid_exp[s] && resp_sq_exp[s] >= 0 &&
+            disp_resp_sq_idx[s*SQ_IDX_W+:SQ_IDX_W] != resp_sq_exp[s]) begin
+          fail("response SQ index mismatch");
+        end
+      end
+
+      // store head tags
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        int exp_head;
+        exp_head = (sq_list[t].size() > 0) ? sq_list[t][0].tag : store_tail[t];
+        if (alloc_sq_head_tag[t*TAG_W+:TAG_W] != exp_head[TAG_W-1:0]) begin
+          fail($sformatf("store head tag[%0d] %0d expected %0d", t,
+                         alloc_sq_head_tag[t*TAG_W+:TAG_W], exp_head));
+        end
+      end
+
+      // commits
+      begin
+        bit exp_sq_commit;
+        int exp_sq_idx;
+        exp_sq_commit = 1'b0;
+        exp_sq_idx    = 0;
+        for (int s = 0; s < DISP_SLOTS; s++) begin
+          bit exp_lq;
+          int exp_idx;
+          exp_lq  = 1'b0;
+          exp_idx = 0;
+          if (cmt_pick_pos[s] >= 0) begin
+            op_t op;
+            op = rob_list[cmt_pick_thread[s]][cmt_pick_pos[s]];
+            if (op.kind == KIND_LOAD) begin
+              exp_lq  = 1'b1;
+              exp_idx = op.lq;
+            end else if (op.kind == KIND_STORE) begin
+              exp_sq_commit = 1'b1;
+              exp_sq_idx    = op.sq;
+            end
+          end
+          if (alloc_lq_commit[s] != exp_lq) fail($sformatf("LQ commit slot %0d mismatch", s));
+          if (exp_lq && alloc_lq_commit_idx[s*LQ_IDX_W+:LQ_IDX_W] != exp_idx) begin
+            fail($sformatf("LQ commit index slot %0d", s));
+          end
+        end
+        if (alloc_sq_commit != exp_sq_commit) fail("SQ commit mismatch");
+        if (exp_sq_commit && alloc_sq_commit_idx != exp_sq_idx) fail("SQ commit index");
+      end
+
+      // dispatch acceptance, entries and tags
+      begin
+        int  lq_taken [DISP_SLOTS];
+        int  sq_taken [DISP_SLOTS];
+        int  use_load [NAS_THREADS];
+        int  use_store[NAS_THREADS];
+        int  half_free[2];
+        int  base_lq  [NAS_THREADS];
+        int  base_sq  [NAS_THREADS];
+        int  sq_before[NAS_THREADS];
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          use_load[t]  = 0;
+          use_store[t] = 0;
+          base_lq[t]   = lq_count(t);
+          base_sq[t]   = sq_count(t);
+          sq_before[t] = sq_list[t].size();
+        end
+        half_free[0] = 0;
+        half_free[1] = 0;
+        for (int e = 0; e < LQ_ENTRIES; e++) if (!lq_busy[e]) half_free[e % 2]++;
+
+        for (int s = 0; s < DISP_SLOTS; s++) begin
+          int  t;
+          int  kind;
+          bit  exp_accept;
+          t    = disp_thread[s*TID_W+:TID_W];
+          kind = disp_kind[s*KIND_W+:KIND_W];
+          lq_taken[s] = -1;
+          sq_taken[s] = -1;
+          exp_accept = disp_valid[s] && disp_ready[t] && !(flush_valid && flush_thread == t);
+          if (alloc_accept_d0[s] != exp_accept) fail($sformatf("accept slot %0d mismatch", s));
+          if (alloc_lq_wr_d0[s] != (exp_accept && kind == KIND_LOAD)) fail("LQ write mismatch");
+          if (alloc_sq_wr_d0[s] != (exp_accept && kind == KIND_STORE)) fail("SQ write mismatch");
+
+          if (alloc_load_tag_d0[s*TAG_W+:TAG_W] != ((load_tail[t] + use_load[t]) & 7'h7f) &&
+              exp_accept) begin
+            fail($sformatf("load tag slot %0d is %0d, expected %0d", s,
+                           alloc_load_tag_d0[s*TAG_W+:TAG_W], load_tail[t] + use_load[t]));
+          end
+          if (alloc_store_tag_d0[s*TAG_W+:TAG_W] != ((store_tail[t] + use_store[t]) & 7'h7f) &&
+              exp_accept) begin
+            fail($sformatf("store tag slot %0d", s));
+          end
+          if (exp_accept && kind == KIND_LOAD &&
+              alloc_store_count_d0[s*DIST_W+:DIST_W] != sq_before[t] + use_store[t]) begin
+            fail($sformatf("store count slot %0d is %0d, expected %0d", s,
+                           alloc_store_count_d0[s*DIST_W+:DIST_W], sq_before[t] + use_store[t]));
+          end
+
+          if (exp_accept) begin
+            op_t op;
+            op.kind = kind;
+            op.rob  = next_rob[t];
+            op.lq   = -1;
+            op.sq   = -1;
+            op.born = cycle;
+            next_rob[t] = (next_rob[t] + 1) & 8'hff;
+            if (kind == KIND_LOAD) begin
+              int idx;
+              int want;
+              idx  = alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W];
+              want = parity[t];
+              if (lq_busy[idx]) fail($sformatf("LQ entry %0d taken twice", idx));
+              if (half_free[want] > 0 && idx % 2 != want) fail("LQ parity not alternated");
+              half_free[idx % 2]--;
+              parity[t] = 1 - parity[t];
+              stat_parity[idx % 2]++;
+              lq_busy[idx] = 1'b1;
+              lq_thr[idx]  = t;
+              lq_rob[idx]  = op.rob;
+              op.lq        = idx;
+              lq_taken[s]  = idx;
+              use_load[t]++;
+              stat_loads++;
+            end else if (kind == KIND_STORE) begin
+              int idx;
+              store_t st;
+              idx = alloc_sq_idx_d0[s*SQ_IDX_W+:SQ_IDX_W];
+              if (idx >= SQ_ENTRIES || sq_busy[idx]) fail($sformatf("SQ entry %0d taken twice", idx));
+              sq_busy[idx] = 1'b1;
+              sq_thr[idx]  = t;
+              sq_rob[idx]  = op.rob;
+              sq_cmt[idx]  = 1'b0;
+              st.idx       = idx;
+              st.tag       = (store_tail[t] + use_store[t]) & 8'h7f;
+              sq_list[t].push_back(st);
+              op.sq        = idx;
+              sq_taken[s]  = idx;
+              use_store[t]++;
+              stat_stores++;
+            end
+            rob_list[t].push_back(op);
+          end
+          resp_valid_exp[s] = exp_accept;
+          resp_lq_exp[s]    = lq_taken[s];
+          resp_sq_exp[s]    = sq_taken[s];
+        end
+
+        // ready for the next cycle, from the occupancy after this cycle's
+        // allocations and before its frees
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          int o;
+          o = 1 - t;
+          ready_pred[t] =
+              fits_two(base_lq[t] + use_load[t], base_lq[o] + use_load[o], LQ_ENTRIES, LQ_MIN) &&
+              fits_two(base_sq[t] + use_store[t], base_sq[o] + use_store[o], SQ_ENTRIES, SQ_MIN) &&
+              !pred_hold_req && !(flush_valid && flush_thread == t);
+        end
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          load_tail[t]  = (load_tail[t] + use_load[t]) & 8'h7f;
+          store_tail[t] = (store_tail[t] + use_store[t]) & 8'h7f;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Update the model to the end of this cycle
+      // -----------------------------------------------------------------------
+      // commits, oldest first
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (cmt_pick_pos[s] >= 0) begin
+          op_t op;
+          op = rob_list[cmt_pick_thread[s]].pop_front();
+          if (op.kind == KIND_LOAD) begin
+            lq_busy[op.lq] = 1'b0;
+            stat_lq_commits++;
+          end else if (op.kind == KIND_STORE) begin
+            sq_cmt[op.sq] = 1'b1;
+            stat_sq_commits++;
+          end
+        end
+      end
+
+      // drain
+      if (drain_thread >= 0) begin
+        store_t st;
+        st = sq_list[drain_thread].pop_front();
+        sq_busy[st.idx] = 1'b0;
+        sq_cmt[st.idx]  = 1'b0;
+        stat_drains++;
+      end
+
+      // kills of the registered flush
+      if (alloc_flush_f1) begin
+        int t;
+        t = alloc_flush_thread_f1;
+        for (int e = 0; e < LQ_ENTRIES; e++) if (lq_flush_kill[e]) lq_busy[e] = 1'b0;
+        for (int e = 0; e < SQ_ENTRIES; e++) if (sq_flush_kill[e]) begin
+          sq_busy[e] = 1'b0;
+        end
+        while (sq_list[t].size() > 0 && !sq_busy[sq_list[t][$].idx]) begin
+          void'(sq_list[t].pop_back());
+        end
+        load_tail[t]  = (load_tail[t] - kill_lq_count) & 8'h7f;
+        store_tail[t] = (store_tail[t] - kill_sq_count) & 8'h7f;
+        stat_lq_kills += kill_lq_count;
+        stat_sq_kills += kill_sq_count;
+      end
+
+      // flush of the ROB: ops at the flush tag and younger leave now
+      if (flush_valid) begin
+        int t;
+        t = flush_thread;
+        while (rob_list[t].size() > 0 && younger_or_same(rob_list[t][$].rob, flush_rob_tag)) begin
+          void'(rob_list[t].pop_back());
+        end
+        next_rob[t] = flush_rob_tag;
+        stat_flushes++;
+      end
+      flush_prev        = flush_valid;
+      flush_prev_thread = flush_thread;
+      flush_prev_tag    = flush_rob_tag;
+      hold_prev         = pred_hold_req;
+
+      // reservation invariant and statistics
+      begin
+        int c0;
+        int c1;
+        c0 = lq_count(0);
+        c1 = lq_count(1);
+        if (at_least(c0, LQ_MIN) + at_least(c1, LQ_MIN) > LQ_ENTRIES) fail("LQ reservation broken");
+        if (at_least(sq_count(0), SQ_MIN) + at_least(sq_count(1), SQ_MIN) > SQ_ENTRIES) begin
+          fail("SQ reservation broken");
+        end
+        if (c0 > stat_pool_max[0]) stat_pool_max[0] = c0;
+        if (c1 > stat_pool_max[1]) stat_pool_max[1] = c1;
+        if (phase == 1 && c0 >= LQ_ENTRIES - LQ_MIN - 2 && c1 >= LQ_MIN - 1) stat_min_reached++;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Summary
+    // -------------------------------------------------------------------------
+    $display("loads %0d stores %0d lq commits %0d sq commits %0d drains %0d",
+             stat_loads, stat_stores, stat_lq_commits, stat_sq_commits, stat_drains);
+    $display("flushes %0d lq kills %0d sq kills %0d parity even %0d odd %0d",
+             stat_flushes, stat_lq_kills, stat_sq_kills, stat_parity[0], stat_parity[1]);
+    $display("max LQ held thread0 %0d thread1 %0d, cycles at share limit with other at min %0d",
+             stat_pool_max[0], stat_pool_max[1], stat_min_reached);
+    if (stat_flushes == 0 || stat_lq_kills == 0 || stat_sq_kills == 0 || stat_drains == 0 ||
+        stat_pool_max[0] < LQ_ENTRIES - LQ_MIN - 2 || stat_min_reached == 0) begin
+      fail("stimulus did not reach its targets");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $display("nas_alloc: 1 passed, 0 failed");
+    end else begin
+      $display("TEST FAILED");
+      $display("nas_alloc: 0 passed, 1 failed");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
