@@ -1,0 +1,455 @@
+// =============================================================================
+// nas_lq_sva.sv : load queue and ordering checker assertions
+// =============================================================================
+
+module nas_lq_sva (
+    clk,
+    rst_n,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
+    alloc_lq_commit,
+    alloc_lq_commit_idx,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    pred_row_wr_d2,
+    pred_row_lq_idx_d2,
+    pred_fp_d2,
+    lsm_sel_c0,
+    lsm_sel_valid_c0,
+    lsm_grant_c1,
+    lsm_grant_valid_c1,
+    ldp_ag_wr_a2,
+    ldp_ag_idx_a2,
+    ldp_fwd_valid_c2,
+    ldp_fwd_idx_c2,
+    ldp_res_valid_c3,
+    ldp_res_idx_c3,
+    ldp_res_kind_c3,
+    sq_psearch_valid,
+    sq_psearch_thread,
+    sq_psearch_tag,
+    pred_train_ready,
+    ordf_ready,
+    lq_valid,
+    lq_thread,
+    lq_rob_tag,
+    lq_flush_kill,
+    lq_issue_ok,
+    lq_rd_valid_c1,
+    lq_rd_idx_c1,
+    lq_rd_fp_c1,
+    lq_psearch_done,
+    lq_psearch_done_thread,
+    lq_psearch_done_tag,
+    lq_train_valid,
+    lq_train_thread,
+    lq_train_pred_idx,
+    lq_train_dist,
+    ordf_valid,
+    ordf_rob_tag,
+    lq_ordf_event,
+    entry_row,
+    entry_ag,
+    entry_issued,
+    entry_fwd_pending,
+    entry_bound,
+    entry_miss_wait,
+    entry_replay_wait,
+    entry_store_wait,
+    flag_valid,
+    flag_store,
+    mark_valid,
+    search_flag,
+    search_mark,
+    search_thread,
+    coh_flag
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  localparam integer SEARCH_PORTS = 2;
+  localparam integer DONE_LATENCY = 4;
+  localparam integer TRAIN_DEPTH  = 4;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input  logic                                clk;
+  input  logic                                rst_n;
+  input  logic [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
+  input  logic [DISP_SLOTS*LQ_IDX_W-1:0]      alloc_lq_idx_d0;
+  input  logic [DISP_SLOTS-1:0]               alloc_lq_commit;
+  input  logic [DISP_SLOTS*LQ_IDX_W-1:0]      alloc_lq_commit_idx;
+  input  logic                                alloc_flush_f1;
+  input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
+  input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  logic [DISP_SLOTS-1:0]               pred_row_wr_d2;
+  input  logic [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
+  input  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
+  input  logic [LD_PIPES-1:0]                 lsm_sel_valid_c0;
+  input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
+  input  logic [LD_PIPES-1:0]                 lsm_grant_valid_c1;
+  input  logic [LD_PIPES-1:0]                 ldp_ag_wr_a2;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_ag_idx_a2;
+  input  logic [LD_PIPES-1:0]                 ldp_fwd_valid_c2;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_fwd_idx_c2;
+  input  logic [LD_PIPES-1:0]                 ldp_res_valid_c3;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_res_idx_c3;
+  input  logic [LD_PIPES*RES_KIND_W-1:0]      ldp_res_kind_c3;
+  input  logic                                sq_psearch_valid;
+  input  logic [TID_W-1:0]                    sq_psearch_thread;
+  input  logic [TAG_W-1:0]                    sq_psearch_tag;
+  input  logic                                pred_train_ready;
+  input  logic [NAS_THREADS-1:0]              ordf_ready;
+  input  logic [LQ_ENTRIES-1:0]               lq_valid;
+  input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
+  input  logic [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
+  input  logic [LQ_ENTRIES-1:0]               lq_flush_kill;
+  input  logic [LQ_ENTRIES-1:0]               lq_issue_ok;
+  input  logic [LD_PIPES-1:0]                 lq_rd_valid_c1;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        lq_rd_idx_c1;
+  input  logic [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  input  logic                                lq_psearch_done;
+  input  logic [TID_W-1:0]                    lq_psearch_done_thread;
+  input  logic [TAG_W-1:0]                    lq_psearch_done_tag;
+  input  logic                                lq_train_valid;
+  input  logic [TID_W-1:0]                    lq_train_thread;
+  input  logic [PRED_IDX_W-1:0]               lq_train_pred_idx;
+  input  logic [DIST_W-1:0]                   lq_train_dist;
+  input  logic [NAS_THREADS-1:0]              ordf_valid;
+  input  logic [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
+  input  logic [NAS_THREADS-1:0]              lq_ordf_event;
+  input  logic [LQ_ENTRIES-1:0]               entry_row;
+  input  logic [LQ_ENTRIES-1:0]               entry_ag;
+  input  logic [LQ_ENTRIES-1:0]               entry_issued;
+  input  logic [LQ_ENTRIES-1:0]               entry_fwd_pending;
+  input  logic [LQ_ENTRIES-1:0]               entry_bound;
+  input  logic [LQ_ENTRIES-1:0]               entry_miss_wait;
+  input  logic [LQ_ENTRIES-1:0]               entry_replay_wait;
+  input  logic [LQ_ENTRIES-1:0]               entry_store_wait;
+  input  logic [LQ_ENTRIES-1:0]               flag_valid;
+  input  logic [LQ_ENTRIES-1:0]               flag_store;
+  input  logic [LQ_ENTRIES-1:0]               mark_valid;
+  input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_flag;
+  input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_mark;
+  input  logic [SEARCH_PORTS*TID_W-1:0]       search_thread;
+  input  logic [LQ_ENTRIES-1:0]               coh_flag;
+
+  // ===========================================================================
+  // Reference functions
+  // ===========================================================================
+  function automatic logic rob_older(input logic [ROB_TAG_W-1:0] rob_a,
+                                     input logic [ROB_TAG_W-1:0] rob_b);
+    logic [ROB_TAG_W-1:0] diff;
+    diff = rob_a - rob_b;
+    return diff[ROB_TAG_W-1];
+  endfunction
+
+  // a valid flagged load of the thread with this ROB tag that survives this cycle
+  function automatic logic named_load(input logic [TID_W-1:0] thread,
+                                      input logic [ROB_TAG_W-1:0] rob_tag);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (lq_valid[e] && flag_valid[e] && !lq_flush_kill[e] &&
+          (lq_thread[e*TID_W+:TID_W] == thread) &&
+          (lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] == rob_tag)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // store flag of the load with this ROB tag, from the given flag vector
+  function automatic logic named_store_flag(input logic [TID_W-1:0] thread,
+                                            input logic [ROB_TAG_W-1:0] rob_tag,
+                                            input logic [LQ_ENTRIES-1:0] store_flags);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (lq_valid[e] && store_flags[e] && (lq_thread[e*TID_W+:TID_W] == thread) &&
+          (lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] == rob_tag)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // ===========================================================================
+  // Allocation, commit, row and address writes
+  // ===========================================================================
+  for (genvar s = 0; s < DISP_SLOTS; s++) begin : g_slot
+    a_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     alloc_lq_wr_d0[s] |-> !lq_valid[alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]]);
+
+    a_commit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     alloc_lq_commit[s] |->
+                     lq_valid[alloc_lq_commit_idx[s*LQ_IDX_W+:LQ_IDX_W]] &&
+                     entry_bound[alloc_lq_commit_idx[s*LQ_IDX_W+:LQ_IDX_W]] &&
+                     !lq_flush_kill[alloc_lq_commit_idx[s*LQ_IDX_W+:LQ_IDX_W]]);
+
+    a_row_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pred_row_wr_d2[s] && lq_valid[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] |->
+                     !entry_row[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] &&
+                     $onehot0(pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES]));
+  end
+
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &alloc_lq_wr_d0 |->
+                   alloc_lq_idx_d0[0+:LQ_IDX_W] != alloc_lq_idx_d0[LQ_IDX_W+:LQ_IDX_W]);
+
+  a_commit_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &alloc_lq_commit |->
+                   alloc_lq_commit_idx[0+:LQ_IDX_W] != alloc_lq_commit_idx[LQ_IDX_W+:LQ_IDX_W]);
+
+  a_ag_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &ldp_ag_wr_a2 |->
+                   ldp_ag_idx_a2[0+:LQ_IDX_W] != ldp_ag_idx_a2[LQ_IDX_W+:LQ_IDX_W]);
+
+  // ===========================================================================
+  // Select, grant and read ports
+  // ===========================================================================
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe
+    logic [LQ_ENTRIES-1:0] parity;
+
+    for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_parity
+      assign parity[e] = ((e % LD_PIPES) == p);
+    end
+
+    a_sel_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lsm_sel_valid_c0[p] |-> $onehot(lsm_sel_c0[p*LQ_ENTRIES+:LQ_ENTRIES]));
+
+    a_sel_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lsm_sel_valid_c0[p] |->
+                     (lsm_sel_c0[p*LQ_ENTRIES+:LQ_ENTRIES] & ~(lq_issue_ok & parity)) == '0);
+
+    a_grant_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lsm_grant_valid_c1[p] |->
+                     $onehot(lsm_grant_c1[p*LQ_ENTRIES+:LQ_ENTRIES]) &&
+                     (lsm_grant_c1[p*LQ_ENTRIES+:LQ_ENTRIES] & ~parity) == '0);
+
+    a_rd_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lq_rd_valid_c1[p] |->
+                     lsm_grant_valid_c1[p] &&
+                     lsm_grant_c1[p*LQ_ENTRIES+lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     lq_valid[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     !lq_flush_kill[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     $onehot0(lq_rd_fp_c1[p*SQ_ENTRIES+:SQ_ENTRIES]));
+
+    a_rd_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lsm_grant_valid_c1[p] &&
+                     ((lsm_grant_c1[p*LQ_ENTRIES+:LQ_ENTRIES] & lq_valid & ~lq_flush_kill) == '0)
+                     |-> !lq_rd_valid_c1[p]);
+
+    a_ag_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ldp_ag_wr_a2[p] |->
+                     lq_valid[ldp_ag_idx_a2[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     !entry_ag[ldp_ag_idx_a2[p*LQ_IDX_W+:LQ_IDX_W]]);
+
+    a_fwd_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ldp_fwd_valid_c2[p] |->
+                     parity[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     entry_fwd_pending[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]]);
+
+    a_res_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ldp_res_valid_c3[p] |->
+                     parity[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     entry_issued[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     !entry_fwd_pending[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     (ldp_res_kind_c3[p*RES_KIND_W+:RES_KIND_W] inside
+                      {RES_BOUND, RES_MISS, RES_REPLAY, RES_WAIT_STORE, RES_WAIT_DRAIN, RES_TRAP}));
+  end
+
+  // ===========================================================================
+  // Entry invariants
+  // ===========================================================================
+  for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_entry
+    logic kill_ref;
+    logic [ROB_TAG_W-1:0] rob_tag;
+
+    assign rob_tag  = lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W];
+    assign kill_ref = lq_valid[e] && alloc_flush_f1 &&
+                      (lq_thread[e*TID_W+:TID_W] == alloc_flush_thread_f1) &&
+                      !rob_older(rob_tag, alloc_flush_rob_tag_f1);
+
+    a_kill :
+    assert property (@(posedge clk) disable iff (!rst_n) lq_flush_kill[e] == kill_ref);
+
+    a_issue_ok :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lq_issue_ok[e] == (lq_valid[e] && entry_row[e] && entry_ag[e] &&
+                                        !entry_issued[e] && !entry_bound[e] &&
+                                        !entry_miss_wait[e] && !entry_replay_wait[e] &&
+                                        !entry_store_wait[e] && !kill_ref));
+
+    a_issued_has_address :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_issued[e] |-> entry_ag[e]);
+
+    a_bound_issued :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_bound[e] |-> entry_issued[e]);
+
+    a_pending_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_fwd_pending[e] |-> entry_issued[e] && !entry_bound[e]);
+
+    a_wait_not_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_miss_wait[e] || entry_replay_wait[e] || entry_store_wait[e] |->
+                     !entry_issued[e] &&
+                     $onehot({entry_miss_wait[e], entry_replay_wait[e], entry_store_wait[e]}));
+
+    a_state_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !lq_valid[e] |->
+                     !entry_row[e] && !entry_ag[e] && !entry_issued[e] && !entry_bound[e] &&
+                     !flag_valid[e] && !mark_valid[e]);
+
+    a_mark_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) mark_valid[e] |-> entry_fwd_pending[e]);
+
+    a_coh_performed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     coh_flag[e] |-> lq_valid[e] && entry_issued[e] && !lq_flush_kill[e]);
+
+    for (genvar q = 0; q < SEARCH_PORTS; q++) begin : g_port
+      a_search_thread :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       search_flag[q*LQ_ENTRIES+e] || search_mark[q*LQ_ENTRIES+e] |->
+                       lq_thread[e*TID_W+:TID_W] == search_thread[q*TID_W+:TID_W] &&
+                       entry_issued[e]);
+
+      a_mark_only_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       search_mark[q*LQ_ENTRIES+e] |-> entry_fwd_pending[e]);
+
+      a_flag_not_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       search_flag[q*LQ_ENTRIES+e] |-> !entry_fwd_pending[e]);
+    end
+  end
+
+  // ===========================================================================
+  // Ordering-flush requests
+  // ===========================================================================
+  logic [NAS_THREADS-1:0] transfer;
+  logic [NAS_THREADS-1:0] answered_q;
+  logic [NAS_THREADS-1:0] flush_here;
+
+  assign transfer = ordf_valid & ordf_ready;
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
+    assign flush_here[t] = alloc_flush_f1 && (alloc_flush_thread_f1 == t);
+  end
+
+  // waiting for the flush that answers a transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= '0;
+    end else begin
+      answered_q <= transfer | (answered_q & ~flush_here);
+    end
+  end
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_request
+    a_request_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ordf_valid[t] |-> named_load(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W]));
+
+    a_request_survives :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ordf_valid[t] && flush_here[t] |->
+                     rob_older(ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], alloc_flush_rob_tag_f1));
+
+    a_quiet_after_transfer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ordf_valid[t] |-> !answered_q[t] || flush_here[t]);
+  end
+
+  a_ordf_event :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_ordf_event == transfer);
+
+  // ===========================================================================
+  // Training queue
+  // ===========================================================================
+  // Reference occupancy: one push per transfer of a load that was
+  // store-flagged when it was picked (the cycle before), while there is room,
+  // and one pop per accepted request.
+  logic [LQ_ENTRIES-1:0] flag_store_q;
+  int                    train_count_q;
+  int                    train_fill;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_store_q <= '0;
+    end else begin
+      flag_store_q <= flag_store;
+    end
+  end
+
+  always_comb begin
+    train_fill = train_count_q;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      if (transfer[t] &&
+          named_store_flag(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], flag_store_q) &&
+          (train_fill < TRAIN_DEPTH)) begin
+        train_fill++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_count_q <= 0;
+    end else begin
+      train_count_q <= train_fill - int'(lq_train_valid && pred_train_ready);
+    end
+  end
+
+  a_train_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_train_valid == (train_count_q != 0));
+
+  a_train_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   train_count_q >= 0 && train_count_q <= TRAIN_DEPTH);
+
+  a_train_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_train_valid && !pred_train_ready |=>
+                   lq_train_valid && $stable(lq_train_thread) && $stable(lq_train_pred_idx) &&
+                   $stable(lq_train_dist));
+
+  // ===========================================================================
+  // Pre-commit search report
+  // ===========================================================================
+  a_done_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sq_psearch_valid |-> ##DONE_LATENCY
+                   lq_psearch_done &&
+                   lq_psearch_done_thread == $past(sq_psearch_thread, DONE_LATENCY) &&
+                   lq_psearch_done_tag == $past(sq_psearch_tag, DONE_LATENCY));
+
+  a_done_searched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_psearch_done |-> $past(sq_psearch_valid, DONE_LATENCY));
+
+endmodule
+
+bind nas_lq nas_lq_sva u_sva (.*);
