@@ -1,12 +1,22 @@
 +incdir+rtl/include
 rtl/nas_rst_sync.v
 rtl/nas_pred_ram.v
+rtl/nas_alloc_pick.v
+rtl/nas_alloc_count.v
 rtl/nas_alloc.v
 rtl/nas_pred.v
 rtl/nas_csr.v
 rtl/nas_lsm.v
+rtl/nas_lq_search.v
+rtl/nas_lq_coh.v
+rtl/nas_lq_ordf.v
 rtl/nas_lq.v
 rtl/nas_ldpipe.v
+rtl/nas_sq_hash.v
+rtl/nas_sq_search.v
+rtl/nas_sq_cmpl.v
+rtl/nas_sq_drain.v
+rtl/nas_sq_filter.v
 rtl/nas_sq.v
 rtl/nas_amo.v
 rtl/nas_lsu.v
