@@ -3,7 +3,9 @@
 # =============================================================================
 #
 # Included by the Makefile, which sets DUT_TOP, TB_TOP, RTL_F, RTL_SIM_F, TB_F,
-# TIMESCALE, RAM_MACRO, RAM_MACRO_V, DUT_CLOCK, DUT_RESET, ELAB_DIR and NPROC.
+# TIMESCALE, RAM_MACRO, RAM_MACRO_V, DUT_CLOCK, DUT_RESET, ELAB_DIR and NPROC,
+# and for synthesis SYNTH_LIBS, SYNTH_MACRO_LIBS, SYNTH_LEFS, SYNTH_DONT_USE
+# and SYNTH_KEEP.
 
 # -----------------------------------------------------------------------------
 # Commands
@@ -66,13 +68,37 @@ endef
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-# $(call SYNTH_CMD,SDC,NETLIST): macros' libraries go last, because the first
+SYNTH_SCRIPT    := tools/synth.tcl
+SYNTH_SUMMARY   := tools/synth_summary.py
+
+# Buffer trees stay in the netlist, so that its static timing sees them, and
+# register paths get a 5% late derate as room for what layout loses.
+SYNTH_FIGURES   := hand_over 0 derate 0.05
+
+# $(call SYNTH_CMD,SDC,PATHS,DIR): synthesizes DUT_TOP into DIR with the
+# units of SYNTH_KEEP kept as modules, and writes the reports and the timing
+# of each path group of PATHS. Macros' libraries go last, because the first
 # library sets the time unit.
-SYNTH_CMD       = $(SYNTH_EXE) --top $(DUT_TOP) \
-                  $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
-                  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-                  --threads $(NPROC) --same-polarity \
-                  --sdc $(1) -o $(2) -f $(RTL_F)
+SYNTH_CMD       = $(SYNTH_EXE) $(SYNTH_SCRIPT) top=$(DUT_TOP) flist=$(RTL_F) \
+                  sdc=$(1) paths=$(2) out=$(3) threads=$(NPROC) reset=$(DUT_RESET) \
+                  "libs=$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" \
+                  "dont_use=$(SYNTH_DONT_USE)" "keep=$(SYNTH_KEEP)" \
+                  "figures=$(SYNTH_FIGURES)"
+
+# $(call SYNTH_VERDICT,LOG,RC_FILE,NETLIST): the run must have exited 0 with
+# its banner, no error, every constraint and report command taken, and a
+# netlist.
+define SYNTH_VERDICT
+status=0; \
+if [ "$$(cat $(2))" != 0 ]; then echo "synth: synthesis exited $$(cat $(2))"; status=1; fi; \
+if ! grep -q '^generated-by: $(SYNTH_EXE) ' $(1); then echo "synth: no banner in $(1)"; status=1; fi; \
+if grep -E '^ERROR: |\[(SDC|TCL)-[0-9]+\]' $(1); then echo "synth: $(1) holds the lines above"; status=1; fi; \
+if [ ! -s $(3) ]; then echo "synth: netlist $(3) is missing or empty"; status=1; fi; \
+exit $$status
+endef
+
+# $(call SYNTH_SUMMARY_CMD,DIR,SECONDS): figures of the reports, by unit
+SYNTH_SUMMARY_CMD = python3 $(SYNTH_SUMMARY) $(1) $(DUT_TOP) $(2)
 
 # -----------------------------------------------------------------------------
 # Version lines for tools/README.rst
