@@ -767,7 +767,6 @@ module nas_lq (
       .entry_rob_tag         (entry_rob_tag),
       .entry_store_tail      (entry_store_tail),
       .entry_pred_idx        (entry_pred_idx),
-      .entry_kill            (entry_kill),
       .flag_valid            (flag_valid),
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),

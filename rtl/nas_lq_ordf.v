@@ -16,7 +16,6 @@ module nas_lq_ordf (
     entry_rob_tag,
     entry_store_tail,
     entry_pred_idx,
-    entry_kill,
     flag_valid,
     flag_store,
     flag_coh,
@@ -63,7 +62,6 @@ module nas_lq_ordf (
   input  wire [LQ_ENTRIES*ROB_TAG_W-1:0]     entry_rob_tag;
   input  wire [LQ_ENTRIES*TAG_W-1:0]         entry_store_tail;
   input  wire [LQ_ENTRIES*PRED_IDX_W-1:0]    entry_pred_idx;
-  input  wire [LQ_ENTRIES-1:0]               entry_kill;
   input  wire [LQ_ENTRIES-1:0]               flag_valid;
   input  wire [LQ_ENTRIES-1:0]               flag_store;
   input  wire [LQ_ENTRIES-1:0]               flag_coh;
@@ -99,11 +97,14 @@ module nas_lq_ordf (
   // Oldest flagged load per thread
   // ===========================================================================
   // The age matrix only relates loads of one thread, so one pass over both
-  // threads leaves the oldest flagged load of each.
+  // threads leaves the oldest flagged load of each. Entries killed in this
+  // cycle are not removed here, to keep the flush compare off this path. When
+  // the oldest flagged load is killed, so is every younger one of its thread,
+  // and the request register then names a freed entry and stays low.
   wire [LQ_ENTRIES-1:0]                      eligible;
   wire [LQ_ENTRIES-1:0]                      oldest;
 
-  assign eligible = flag_valid & entry_valid & ~entry_kill;
+  assign eligible = flag_valid & entry_valid;
 
   genvar entry;
   generate
@@ -224,8 +225,8 @@ module nas_lq_ordf (
     end
   end
 
-  assign ordf_rob_tag    = req_rob_tag_q;
-  assign lq_ordf_event   = transfer;
+  assign ordf_rob_tag  = req_rob_tag_q;
+  assign lq_ordf_event = transfer;
 
   // ===========================================================================
   // Coherence re-execution event

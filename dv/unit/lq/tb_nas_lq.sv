@@ -142,8 +142,8 @@ module tb_nas_lq;
   // ===========================================================================
   int checks = 0;
   int errors = 0;
-  int ordf_events [NAS_THREADS] = '{default: 0};
-  int coh_events = 0;
+  int ordf_events [NAS_THREADS];
+  int coh_events;
 
   task automatic check(input logic cond, input string what);
     checks++;
@@ -153,12 +153,15 @@ module tb_nas_lq;
     end
   endtask
 
-  always @(posedge clk) begin
-    if (rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordf_events <= '{default: 0};
+      coh_events  <= 0;
+    end else begin
       for (int t = 0; t < NAS_THREADS; t++) begin
-        if (lq_ordf_event[t]) ordf_events[t]++;
+        if (lq_ordf_event[t]) ordf_events[t] <= ordf_events[t] + 1;
       end
-      if (lq_coh_replay_event) coh_events++;
+      if (lq_coh_replay_event) coh_events <= coh_events + 1;
     end
   end
 
@@ -362,6 +365,8 @@ module tb_nas_lq;
   // ===========================================================================
   // Directed sequence
   // ===========================================================================
+  localparam integer TRAIN_DEPTH = 4;
+
   localparam logic [PA_W-1:0] ADDR_A = 56'h0000_1000;
   localparam logic [PA_W-1:0] ADDR_B = 56'h0000_2004;
   localparam logic [PA_W-1:0] ADDR_C = 56'h0000_3000;
@@ -792,13 +797,111 @@ module tb_nas_lq;
     tick();
 
     // -------------------------------------------------------------------------
+    // Training queue full
+    // -------------------------------------------------------------------------
+    pred_train_ready = 1'b0;
+    for (int k = 0; k < TRAIN_DEPTH + 1; k++) begin
+      make_load(32 + 2 * k, 0, 100 + k, 70, ADDR_B, 8'hff, 'h100 + k);
+      run_load(32 + 2 * k, 1'b0, 0, RES_BOUND);
+      rsearch(0, 60 + k, ADDR_B, 8'h01);
+      tick(3);
+      settle();
+      check(ordf_valid[0] && ordf_tag(0) == ROB_TAG_W'(100 + k), "request for the queue test");
+      ordf_ready[0] = 1'b1;
+      tick();
+      ordf_ready = '0;
+      flush(0, 100 + k);
+      tick();
+    end
+    check(lq_train_valid && dut.u_ordf.train_count_q == 3'(TRAIN_DEPTH), "queue full, last push dropped");
+    pred_train_ready = 1'b1;
+    for (int k = 0; k < TRAIN_DEPTH; k++) begin
+      settle();
+      check(lq_train_valid && lq_train_pred_idx == PRED_IDX_W'('h100 + k) &&
+            lq_train_dist == DIST_W'(9 - k), "queue order");
+      tick();
+    end
+    check(!lq_train_valid, "queue drained");
+
+    // -------------------------------------------------------------------------
+    // Both threads flagged by stores and an invalidation, one transfer cycle
+    // -------------------------------------------------------------------------
+    alloc(0, 42, 0, 120, 80, SIZE_DOUBLE, 1'b0, 'h1);
+    alloc(1, 43, 1, 120, 80, SIZE_DOUBLE, 1'b0, 'h2);
+    tick();
+    alloc(0, 44, 0, 121, 80, SIZE_DOUBLE, 1'b0, 'h3);
+    alloc(1, 45, 1, 121, 80, SIZE_DOUBLE, 1'b0, 'h4);
+    row(0, 42, -1);
+    row(1, 43, -1);
+    tick();
+    row(0, 44, -1);
+    row(1, 45, -1);
+    ag(0, 44, ADDR_C, 8'hff);
+    ag(1, 45, ADDR_C, 8'hff);
+    tick();
+    sel(44);
+    sel(45);
+    tick(2);
+    fwd(44, 1'b0, 0);
+    fwd(45, 1'b0, 0);
+    tick();
+    res(44, RES_BOUND);
+    res(45, RES_BOUND);
+    tick();
+    rsearch(0, 70, ADDR_C, 8'h01);
+    psearch(1, 71, ADDR_C, 8'h02);
+    l1inv_valid = 1'b1;
+    l1inv_line  = ADDR_C[PA_W-1:LINE_OFS_W];
+    tick(3);
+    settle();
+    check(ordf_valid == 2'b11 && ordf_tag(0) == 121 && ordf_tag(1) == 121, "requests of both threads");
+    check(dut.flag_store[44] && dut.flag_store[45] && dut.flag_coh[44] && dut.flag_coh[45],
+          "store and coherence flags on both loads");
+    ordf_ready = 2'b11;
+    settle();
+    check(lq_ordf_event == 2'b11 && lq_coh_replay_event, "two transfers in one cycle");
+    tick();
+    ordf_ready = '0;
+    settle();
+    check(lq_coh_replay_event, "second coherence event one cycle later");
+    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h3 && lq_train_dist == 9,
+          "thread 0 training first");
+    tick();
+    settle();
+    check(!lq_coh_replay_event, "backlog empty");
+    check(lq_train_valid && lq_train_thread == 1 && lq_train_pred_idx == 'h4 && lq_train_dist == 8,
+          "thread 1 training second");
+    flush(0, 120);
+    tick();
+    flush(1, 120);
+    tick();
+    check(!lq_train_valid, "training queue empty");
+
+    // -------------------------------------------------------------------------
+    // Kill in C1 and in the ready cycle
+    // -------------------------------------------------------------------------
+    make_load(46, 1, 130, 90, ADDR_A, 8'hff);
+    make_load(48, 1, 131, 90, ADDR_A, 8'hff);
+    flush(1, 131);
+    settle();
+    check(lq_issue_ok[46] && !lq_issue_ok[48] && lq_flush_kill[48], "ready entry killed");
+    tick();
+    sel(46);
+    tick();
+    flush(1, 130);
+    settle();
+    check(lq_flush_kill[46] && !lq_rd_valid_c1[0], "read port low for an entry killed in C1");
+    tick();
+    check(lq_valid[46] == 1'b0 && lq_valid[48] == 1'b0, "both freed");
+
+    // -------------------------------------------------------------------------
     // End
     // -------------------------------------------------------------------------
     flush(0, 50);
     tick(2);
     check(lq_valid == '0, "queue empty at the end");
-    check(ordf_events[0] == 4 && ordf_events[1] == 1, "transfer events");
-    check(coh_events == 2, "coherence replay events");
+    check(ordf_events[0] == 10 && ordf_events[1] == 2, "transfer events");
+    check(coh_events == 4, "coherence replay events");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) begin
       $fatal(1, "lq smoke test failed");
