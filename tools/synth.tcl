@@ -121,10 +121,14 @@ report_design_area      > $arg(out)/area.rpt
 report_memories         > $arg(out)/memories.rpt
 report_estimate         > $arg(out)/estimate.rpt
 report_check_types      > $arg(out)/check_types.rpt
-report_checks -path_count 10 -digits 1 > $arg(out)/worst_paths.rpt
+# The reset tree is built in layout, so before placement only data pins are
+# timed: path reports leave out asynchronous set and clear pins.
+set data_ends [concat [delete_from_list [all_registers -data_pins] [all_registers -async_pins]] \
+                      [all_outputs]]
+report_checks -to $data_ends -path_count 10 -digits 1 > $arg(out)/worst_paths.rpt
 
-# every timed endpoint, one line each
-report_checks -path_count 10000000 -format end -digits 1 > $arg(out)/endpoints.rpt
+# every timed data endpoint, one line each
+report_checks -to $data_ends -path_count 10000000 -format end -digits 1 > $arg(out)/endpoints.rpt
 
 # One report for each named path group of the design. A group whose cells
 # are not found stops the run, since the report would fall back to the whole

@@ -196,13 +196,13 @@ def main():
         lines.append(f"  {name:<12} {len(slacks):>9} {min(slacks):>9.1f} {failing_ends:>8}")
     lines.append("")
     lines.append("Cells, area and flops by unit")
-    lines.append(f"  {'unit':<12} {'instances':<36} {'cells':>8} {'area um2':>10} "
+    lines.append(f"  {'unit':<12} {'instances':<42} {'cells':>8} {'area um2':>10} "
                  f"{'flops':>7} {'macros':>6}")
     for name in sorted(units, key=lambda n: (n == "top level", n)):
         unit = units[name]
-        lines.append(f"  {name:<12} {' '.join(unit['instances']):<36} {unit['cells']:>8} "
+        lines.append(f"  {name:<12} {' '.join(unit['instances']):<42} {unit['cells']:>8} "
                      f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['macros']:>6}")
-    lines.append(f"  {'total':<12} {'':<36} {total_cells:>8} {total_area:>10.1f} "
+    lines.append(f"  {'total':<12} {'':<42} {total_cells:>8} {total_area:>10.1f} "
                  f"{total_flops:>7}")
     lines.append("")
 
