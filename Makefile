@@ -224,6 +224,34 @@ elab: check-tools
 	then echo "elab: 1 passed, 0 failed"; else echo "elab: 0 passed, 1 failed"; exit 1; fi
 
 # -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# The full-size design at the slow corner, with the units kept as modules so
+# that cells, area and path ends are given per unit. Negative slack does not
+# fail the target; a failed run, a missing report or an unparsed figure does.
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_SDC     := syn/nas_lsu.sdc
+SYNTH_PATHS   := syn/nas_lsu_paths.tcl
+SYNTH_LEFS    := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+                 $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                 $(PLATFORM_DIR)/lef/$(RAM_MACRO).lef
+SYNTH_KEEP    := nas_rst_sync nas_alloc nas_pred nas_csr nas_lsm nas_lq \
+                 nas_ldpipe nas_sq nas_amo
+
+.PHONY: synth
+synth: check-tools
+	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
+	@echo '$(call SYNTH_CMD,$(SYNTH_SDC),$(SYNTH_PATHS),$(SYNTH_DIR))'
+	@start=$$(date +%s); rc=0; \
+	$(call SYNTH_CMD,$(SYNTH_SDC),$(SYNTH_PATHS),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1 || rc=$$?; \
+	echo $$rc > $(SYNTH_DIR)/synth.rc; echo $$(( $$(date +%s) - start )) > $(SYNTH_DIR)/seconds.txt
+	@if ! ( $(call SYNTH_VERDICT,$(SYNTH_DIR)/synth.log,$(SYNTH_DIR)/synth.rc,$(SYNTH_DIR)/$(DUT_TOP).v) ); \
+	then tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: 0 passed, 1 failed"; exit 1; fi
+	@if $(call SYNTH_SUMMARY_CMD,$(SYNTH_DIR),$$(cat $(SYNTH_DIR)/seconds.txt)) > $(SYNTH_DIR)/summary.txt; \
+	then cat $(SYNTH_DIR)/summary.txt; echo "synth: 1 passed, 0 failed"; \
+	else rm -f $(SYNTH_DIR)/summary.txt; echo "synth: 0 passed, 1 failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
 # model/model.mk defines the model target and its rules
