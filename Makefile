@@ -120,11 +120,16 @@ lint: check-tools
 # random start state cannot share a compile (see tools/README.rst).
 VL_DIR        := $(TEST_DIR)/verilator
 VL_BIN        := $(VL_DIR)/obj/tb_sim
+
+# The generated C++ is compiled at -O0: on two jobs the testbench built in
+# 70 s so, against 170 s at -O1 and 235 s at the default -Os.
+VL_CXX_OPT    ?= -O0
 VL_BUILD      := $(VERILATOR) --binary --timing --assert \
                  --x-initial unique --x-assign unique \
                  --timescale $(TIMESCALE) $(VLT_WAIVERS) \
                  --top-module $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F) \
-                 --Mdir $(VL_DIR)/obj -o tb_sim --build-jobs $(NPROC)
+                 --Mdir $(VL_DIR)/obj -o tb_sim --build-jobs $(NPROC) \
+                 -MAKEFLAGS "OPT_FAST=$(VL_CXX_OPT) OPT_SLOW=$(VL_CXX_OPT) OPT_GLOBAL=$(VL_CXX_OPT)"
 VL_RUN_ERROR_RE := ^%Error
 
 # Verilator runs on behind $$finish to the next wait, so a TEST PASSED line
