@@ -147,21 +147,22 @@ module nas_lq_search (
   reg  [SEARCH_PORTS*LQ_ENTRIES-1:0]         match_q;
   reg  [SEARCH_PORTS*TAG_W-1:0]              tag_q;
   reg  [SEARCH_PORTS*TID_W-1:0]              thread_q;
-  integer                                    cmp_port;
-  integer                                    cmp_entry;
+  integer                                    search_port;
+  integer                                    search_entry;
 
   always @(*) begin
-    for (cmp_port = 0; cmp_port < SEARCH_PORTS; cmp_port = cmp_port + 1) begin
-      for (cmp_entry = 0; cmp_entry < LQ_ENTRIES; cmp_entry = cmp_entry + 1) begin
-        match[cmp_port*LQ_ENTRIES+cmp_entry] =
-            port_valid[cmp_port] && entry_valid[cmp_entry] &&
-            entry_ag[cmp_entry] && !entry_trap[cmp_entry] &&
-            (entry_thread[cmp_entry*TID_W+:TID_W] == port_thread[cmp_port*TID_W+:TID_W]) &&
-            (entry_addr[cmp_entry*PA_W+WORD_OFS_W+:WORD_ADDR_W] ==
-             port_addr[cmp_port*WORD_ADDR_W+:WORD_ADDR_W]) &&
-            ((entry_mask[cmp_entry*MASK_W+:MASK_W] & port_mask[cmp_port*MASK_W+:MASK_W]) !=
+    for (search_port = 0; search_port < SEARCH_PORTS; search_port = search_port + 1) begin
+      for (search_entry = 0; search_entry < LQ_ENTRIES; search_entry = search_entry + 1) begin
+        match[search_port*LQ_ENTRIES+search_entry] =
+            port_valid[search_port] && entry_valid[search_entry] &&
+            entry_ag[search_entry] && !entry_trap[search_entry] &&
+            (entry_thread[search_entry*TID_W+:TID_W] == port_thread[search_port*TID_W+:TID_W]) &&
+            (entry_addr[search_entry*PA_W+WORD_OFS_W+:WORD_ADDR_W] ==
+             port_addr[search_port*WORD_ADDR_W+:WORD_ADDR_W]) &&
+            ((entry_mask[search_entry*MASK_W+:MASK_W] & port_mask[search_port*MASK_W+:MASK_W]) !=
              {MASK_W{1'b0}}) &&
-            tag_older(port_tag[cmp_port*TAG_W+:TAG_W], entry_store_tail[cmp_entry*TAG_W+:TAG_W]);
+            tag_older(port_tag[search_port*TAG_W+:TAG_W],
+                      entry_store_tail[search_entry*TAG_W+:TAG_W]);
       end
     end
   end
@@ -187,8 +188,8 @@ module nas_lq_search (
   wire [TAG_W-1:0]                           tag_pre;
   wire [TAG_W-1:0]                           tag_youngest;
   reg  [LD_PIPES*SEARCH_PORTS-1:0]           port_covered;
-  integer                                    cov_pipe;
-  integer                                    cov_port;
+  integer                                    cover_pipe;
+  integer                                    cover_port;
 
   assign tag_res      = tag_q[0+:TAG_W];
   assign tag_pre      = tag_q[TAG_W+:TAG_W];
@@ -196,11 +197,11 @@ module nas_lq_search (
 
   // the load forwarded from the searching store or a younger one
   always @(*) begin
-    for (cov_pipe = 0; cov_pipe < LD_PIPES; cov_pipe = cov_pipe + 1) begin
-      for (cov_port = 0; cov_port < SEARCH_PORTS; cov_port = cov_port + 1) begin
-        port_covered[cov_pipe*SEARCH_PORTS+cov_port] =
-            ldp_fwd_hit_c2[cov_pipe] &&
-            !tag_older(ldp_fwd_tag_c2[cov_pipe*TAG_W+:TAG_W], tag_q[cov_port*TAG_W+:TAG_W]);
+    for (cover_pipe = 0; cover_pipe < LD_PIPES; cover_pipe = cover_pipe + 1) begin
+      for (cover_port = 0; cover_port < SEARCH_PORTS; cover_port = cover_port + 1) begin
+        port_covered[cover_pipe*SEARCH_PORTS+cover_port] =
+            ldp_fwd_hit_c2[cover_pipe] &&
+            !tag_older(ldp_fwd_tag_c2[cover_pipe*TAG_W+:TAG_W], tag_q[cover_port*TAG_W+:TAG_W]);
       end
     end
   end

@@ -813,7 +813,8 @@ module tb_nas_lq;
       flush(0, 100 + k);
       tick();
     end
-    check(lq_train_valid && dut.u_ordf.train_count_q == 3'(TRAIN_DEPTH), "queue full, last push dropped");
+    check(lq_train_valid && dut.u_ordf.train_count_q == 3'(TRAIN_DEPTH),
+          "queue full, last push dropped");
     pred_train_ready = 1'b1;
     for (int k = 0; k < TRAIN_DEPTH; k++) begin
       settle();
@@ -854,7 +855,8 @@ module tb_nas_lq;
     l1inv_line  = ADDR_C[PA_W-1:LINE_OFS_W];
     tick(3);
     settle();
-    check(ordf_valid == 2'b11 && ordf_tag(0) == 121 && ordf_tag(1) == 121, "requests of both threads");
+    check(ordf_valid == 2'b11 && ordf_tag(0) == 121 && ordf_tag(1) == 121,
+          "requests of both threads");
     check(dut.flag_store[44] && dut.flag_store[45] && dut.flag_coh[44] && dut.flag_coh[45],
           "store and coherence flags on both loads");
     ordf_ready = 2'b11;
@@ -902,17 +904,22 @@ module tb_nas_lq;
     check(lq_valid == '0, "queue empty at the end");
     check(ordf_events[0] == 10 && ordf_events[1] == 2, "transfer events");
     check(coh_events == 4, "coherence replay events");
-    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $display("nas_lq: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) begin
-      $fatal(1, "lq smoke test failed");
+      $fatal(1, "%0d errors", errors);
     end
     $finish;
   end
 
   // cycle watchdog
   initial begin
-    #200000;
-    $fatal(1, "watchdog: lq smoke test did not finish");
+    repeat (5000) @(posedge clk);
+    $fatal(1, "watchdog: no end after 5000 cycles");
   end
 
 endmodule
