@@ -391,26 +391,26 @@ module tb_nas_sq;
   endfunction
 
   function automatic int find_tag(input bit [TID_W-1:0] t, input bit [TAG_W-1:0] tag);
-    foreach (order[t][k]) if (st[order[t][k]].tag == tag) return order[t][k];
+    for (int k = 0; k < order[t].size(); k++) if (st[order[t][k]].tag == tag) return order[t][k];
     return -1;
   endfunction
 
   function automatic int find_rob(input bit [TID_W-1:0] t, input bit [ROB_TAG_W-1:0] rob);
-    foreach (order[t][k]) if (st[order[t][k]].rob == rob) return order[t][k];
+    for (int k = 0; k < order[t].size(); k++) if (st[order[t][k]].rob == rob) return order[t][k];
     return -1;
   endfunction
 
   function automatic int searched_uncommitted(input bit [TID_W-1:0] t);
     int n;
     n = 0;
-    foreach (order[t][k]) if (st[order[t][k]].searched && !st[order[t][k]].committed) n++;
+    for (int k = 0; k < order[t].size(); k++) if (st[order[t][k]].searched && !st[order[t][k]].committed) n++;
     return n;
   endfunction
 
   function automatic int filter_count(input bit [TID_W-1:0] t, input bit [FILTER_IDX_W-1:0] b);
     int n;
     n = 0;
-    foreach (order[t][k]) begin
+    for (int k = 0; k < order[t].size(); k++) begin
       if (st[order[t][k]].searched && bucket_of(st[order[t][k]].va[PA_W-1:WORD_OFS_W]) == b) n++;
     end
     return n;
@@ -476,7 +476,7 @@ module tb_nas_sq;
       int t;
       t = $urandom_range(0, NAS_THREADS - 1);
       victims.delete();
-      foreach (order[t][k]) begin
+      for (int k = 0; k < order[t].size(); k++) begin
         int i;
         i = order[t][k];
         if (!st[i].committed && (!flush_searched || (st[i].searched && !st[i].done))) begin
@@ -500,7 +500,7 @@ module tb_nas_sq;
       alloc_flush_thread_f1  = flush_req_thread;
       alloc_flush_rob_tag_f1 = flush_req_rob;
       cnt_flush++;
-      foreach (order[flush_req_thread][k]) begin
+      for (int k = 0; k < order[flush_req_thread].size(); k++) begin
         int i;
         i = order[flush_req_thread][k];
         if (!st[i].committed && younger_eq(st[i].rob, flush_req_rob)) kill_now[i] = 1'b1;
@@ -517,7 +517,7 @@ module tb_nas_sq;
       int i;
       t = (first + n) % NAS_THREADS;
       i = -1;
-      foreach (order[t][k]) begin
+      for (int k = 0; k < order[t].size(); k++) begin
         if (!st[order[t][k]].committed) begin
           i = order[t][k];
           break;
@@ -844,7 +844,7 @@ module tb_nas_sq;
       fail($sformatf("search of thread %0d tag %0d names no live store", t, sq_psearch_tag));
       return;
     end
-    foreach (order[t][k]) begin
+    for (int k = 0; k < order[t].size(); k++) begin
       if (order[t][k] == i) break;
       if (!st[order[t][k]].searched) fail("search out of program order");
     end
@@ -889,7 +889,7 @@ module tb_nas_sq;
 
   task automatic check_done();
     if (!done_now) return;
-    foreach (order[done_cur.thread][k]) begin
+    for (int k = 0; k < order[done_cur.thread].size(); k++) begin
       int i;
       i = order[done_cur.thread][k];
       if (st[i].tag == done_cur.tag && st[i].searched && !st[i].done && alive(i)) st[i].done = 1'b1;
@@ -924,7 +924,7 @@ module tb_nas_sq;
       resp_t r;
       t = sq_dr_thread;
       e = -1;
-      foreach (order[t][k]) begin
+      for (int k = 0; k < order[t].size(); k++) begin
         if (!st[order[t][k]].l1_written) begin
           e = order[t][k];
           break;
