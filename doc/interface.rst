@@ -276,8 +276,11 @@ the request waits, and the request may drop when its load is flushed. The ROB
 answers a transfer with a flush of the thread from ``ordf_rob_tag`` or an
 older tag, in the cycle of the transfer or later. After a transfer, the
 request of the thread stays low until that flush has been received. While a
-request is valid, and from a transfer until its flush, the ROB commits
-neither the named load nor any younger op of the thread.
+request is valid, the ROB commits neither the named load nor any younger op
+of the thread. From the cycle after a transfer up to and including the cycle
+in which the ROB presents the answering flush, the ROB commits no op of that
+thread at all, because an older load of the thread may have been flagged in
+the meantime and cannot be requested before the flush.
 
 4.8 L1 load ports
 -----------------

@@ -323,3 +323,15 @@ while older stores of its thread are still in the SQ waits until
 pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
 searched.
+
+6.1 Search timing
+-----------------
+
+A search in cycle S compares thread, word address, byte overlap and age and
+registers the hits. In S+1 the hits are qualified by the entry's issued,
+forward-pending and forwarding-tag state as it is in S+1, so a load selected
+in S receives a recheck mark. A direct flag is visible on ``ordf_valid`` in
+S+3, a flag through a recheck mark in S+4, and ``lq_psearch_done`` is raised
+in S+4 for every pre-commit search. The coherence search registers the
+invalidation or drain, compares in the next cycle, and its request is visible
+three cycles after the event.
