@@ -119,6 +119,9 @@ module nas_alloc_sva (
   input wire                                cmt_store0;
   input wire                                cmt_store1_raw;
 
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_span = TAG_SPAN;
+
   // ===========================================================================
   // Shadow views
   // ===========================================================================
@@ -180,7 +183,7 @@ module nas_alloc_sva (
       seen_kill = 1'b0;
       if (span != lq_count_q[t*LQ_CNT_W+:LQ_CNT_W]) count_error = 1'b1;
       if (span > LQ_ENTRIES - LQ_MIN) count_error = 1'b1;
-      for (int k = 0; k < TAG_SPAN; k++) begin
+      for (int k = 0; k < loop_span; k++) begin
         if (k < span) begin
           pos      = load_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
           lq_entry = load_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*LQ_IDX_W+:LQ_IDX_W];
@@ -206,7 +209,7 @@ module nas_alloc_sva (
       if (tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]) > span) begin
         count_error = 1'b1;
       end
-      for (int k = 0; k < TAG_SPAN; k++) begin
+      for (int k = 0; k < loop_span; k++) begin
         if (k < span) begin
           pos      = store_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
           sq_entry = store_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*SQ_IDX_W+:SQ_IDX_W];

@@ -7,6 +7,10 @@ module tb_nas_alloc;
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
+  // Loop bounds held in variables, so the simulator keeps the loops rolled
+  int n_lq = LQ_ENTRIES;
+  int n_sq = SQ_ENTRIES;
+
   localparam ROB_LIMIT   = 120;
   localparam CYCLES      = 40000;
 
@@ -164,13 +168,13 @@ module tb_nas_alloc;
 
   function automatic int lq_count(input int t);
     int n = 0;
-    for (int e = 0; e < LQ_ENTRIES; e++) if (lq_busy[e] && lq_thr[e] == t) n++;
+    for (int e = 0; e < n_lq; e++) if (lq_busy[e] && lq_thr[e] == t) n++;
     return n;
   endfunction
 
   function automatic int sq_count(input int t);
     int n = 0;
-    for (int e = 0; e < SQ_ENTRIES; e++) if (sq_busy[e] && sq_thr[e] == t) n++;
+    for (int e = 0; e < n_sq; e++) if (sq_busy[e] && sq_thr[e] == t) n++;
     return n;
   endfunction
 
@@ -198,11 +202,11 @@ module tb_nas_alloc;
       parity[t]     = 0;
       ready_pred[t] = 1'b0;
     end
-    for (int e = 0; e < LQ_ENTRIES; e++) begin
+    for (int e = 0; e < n_lq; e++) begin
       lq_busy[e] = 1'b0;
       lq_rob[e]  = 0;
     end
-    for (int e = 0; e < SQ_ENTRIES; e++) begin
+    for (int e = 0; e < n_sq; e++) begin
       sq_busy[e] = 1'b0;
       sq_cmt[e]  = 1'b0;
       sq_rob[e]  = 0;
@@ -333,8 +337,8 @@ module tb_nas_alloc;
       // -----------------------------------------------------------------------
       // Apply the model state to the queue-side inputs
       // -----------------------------------------------------------------------
-      for (int e = 0; e < LQ_ENTRIES; e++) lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = lq_rob[e];
-      for (int e = 0; e < SQ_ENTRIES; e++) sq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = sq_rob[e];
+      for (int e = 0; e < n_lq; e++) lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = lq_rob[e];
+      for (int e = 0; e < n_sq; e++) sq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = sq_rob[e];
       drive_idle();
 
       // ready and hold seen this cycle
@@ -351,14 +355,14 @@ module tb_nas_alloc;
             alloc_flush_rob_tag_f1 != flush_prev_tag) begin
           fail("registered flush mismatch");
         end
-        for (int e = 0; e < LQ_ENTRIES; e++) begin
+        for (int e = 0; e < n_lq; e++) begin
           if (lq_busy[e] && lq_thr[e] == alloc_flush_thread_f1 &&
               younger_or_same(lq_rob[e], alloc_flush_rob_tag_f1)) begin
             lq_flush_kill[e] = 1'b1;
             kill_lq_count++;
           end
         end
-        for (int e = 0; e < SQ_ENTRIES; e++) begin
+        for (int e = 0; e < n_sq; e++) begin
           if (sq_busy[e] && !sq_cmt[e] && sq_thr[e] == alloc_flush_thread_f1 &&
               younger_or_same(sq_rob[e], alloc_flush_rob_tag_f1)) begin
             sq_flush_kill[e] = 1'b1;
@@ -530,7 +534,7 @@ module tb_nas_alloc;
         end
         half_free[0] = 0;
         half_free[1] = 0;
-        for (int e = 0; e < LQ_ENTRIES; e++) if (!lq_busy[e]) half_free[e % 2]++;
+        for (int e = 0; e < n_lq; e++) if (!lq_busy[e]) half_free[e % 2]++;
 
         for (int s = 0; s < DISP_SLOTS; s++) begin
           int  t;
@@ -656,8 +660,8 @@ module tb_nas_alloc;
       if (alloc_flush_f1) begin
         int t;
         t = alloc_flush_thread_f1;
-        for (int e = 0; e < LQ_ENTRIES; e++) if (lq_flush_kill[e]) lq_busy[e] = 1'b0;
-        for (int e = 0; e < SQ_ENTRIES; e++) if (sq_flush_kill[e]) begin
+        for (int e = 0; e < n_lq; e++) if (lq_flush_kill[e]) lq_busy[e] = 1'b0;
+        for (int e = 0; e < n_sq; e++) if (sq_flush_kill[e]) begin
           sq_busy[e] = 1'b0;
         end
         while (sq_list[t].size() > 0 && !sq_busy[sq_list[t][$].idx]) begin

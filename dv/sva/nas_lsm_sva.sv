@@ -1,0 +1,166 @@
+// =============================================================================
+// nas_lsm_sva.sv : bound checker for nas_lsm
+// =============================================================================
+
+module nas_lsm_sva (
+    clk,
+    rst_n,
+    lq_valid,
+    lq_thread,
+    lq_issue_ok,
+    sq_valid,
+    sq_completed,
+    lsm_sel_c0,
+    lsm_sel_valid_c0,
+    lsm_grant_c1,
+    lsm_grant_valid_c1,
+    lsm_older,
+    matrix_q,
+    last_thread_q
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  // Cycles within which the oldest ready load of a thread is selected while
+  // it stays ready and oldest on its pipe
+  localparam SELECT_BOUND = 2;
+
+  input wire                             clk;
+  input wire                             rst_n;
+  input wire [LQ_ENTRIES-1:0]            lq_valid;
+  input wire [LQ_ENTRIES-1:0]            lq_thread;
+  input wire [LQ_ENTRIES-1:0]            lq_issue_ok;
+  input wire [SQ_ENTRIES-1:0]            sq_valid;
+  input wire [SQ_ENTRIES-1:0]            sq_completed;
+  input wire [LD_PIPES*LQ_ENTRIES-1:0]   lsm_sel_c0;
+  input wire [LD_PIPES-1:0]              lsm_sel_valid_c0;
+  input wire [LD_PIPES*LQ_ENTRIES-1:0]   lsm_grant_c1;
+  input wire [LD_PIPES-1:0]              lsm_grant_valid_c1;
+  input wire [LQ_ENTRIES*LQ_ENTRIES-1:0] lsm_older;
+  input wire [LQ_ENTRIES*SQ_ENTRIES-1:0] matrix_q;
+  input wire [LD_PIPES-1:0]              last_thread_q;
+
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_entries = LQ_ENTRIES;
+
+  // ===========================================================================
+  // Independent views
+  // ===========================================================================
+  logic [SQ_ENTRIES-1:0]          keep;
+  logic [SQ_ENTRIES-1:0]          keep_prev;
+  logic [LQ_ENTRIES-1:0]          ready_view;
+  logic [LQ_ENTRIES-1:0]          oldest_view;
+  logic [LD_PIPES*NAS_THREADS-1:0] has_view;
+  logic [LD_PIPES*NAS_THREADS-1:0] served_view;
+  logic                           age_error;
+  logic                           older_invalid_error;
+  logic                           column_error;
+
+  assign keep = sq_valid & ~sq_completed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keep_prev <= '0;
+    else keep_prev <= keep;
+  end
+
+  always_comb begin
+    ready_view   = '0;
+    oldest_view  = '0;
+    has_view     = '0;
+    served_view  = '0;
+    age_error    = 1'b0;
+    older_invalid_error = 1'b0;
+    column_error = 1'b0;
+
+    for (int i = 0; i < loop_entries; i++) begin
+      ready_view[i] = lq_issue_ok[i] && (matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0;
+      if ((matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & ~keep_prev) != '0) column_error = 1'b1;
+    end
+
+    for (int i = 0; i < loop_entries; i++) begin
+      if (ready_view[i]) begin
+        oldest_view[i] = 1'b1;
+        for (int j = i % LD_PIPES; j < loop_entries; j += LD_PIPES) begin
+          if (ready_view[j] && lsm_older[i*LQ_ENTRIES+j]) oldest_view[i] = 1'b0;
+        end
+        has_view[(i % LD_PIPES)*NAS_THREADS+int'(lq_thread[i])] = 1'b1;
+      end
+    end
+
+    for (int p = 0; p < LD_PIPES; p++) begin
+      for (int i = 0; i < loop_entries; i++) begin
+        if (lsm_sel_c0[p*LQ_ENTRIES+i]) served_view[p*NAS_THREADS+int'(lq_thread[i])] = 1'b1;
+      end
+    end
+
+    // valid loads of one thread are totally ordered, of two threads unrelated
+    for (int i = 0; i < loop_entries; i++) begin
+      if (lsm_older[i*LQ_ENTRIES+i]) age_error = 1'b1;
+      if ((lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] & ~lq_valid) != '0) older_invalid_error = 1'b1;
+      for (int j = i + 1; j < loop_entries; j++) begin
+        if (lq_valid[i] && lq_valid[j]) begin
+          if (lq_thread[i] == lq_thread[j]) begin
+            if (lsm_older[i*LQ_ENTRIES+j] == lsm_older[j*LQ_ENTRIES+i]) age_error = 1'b1;
+          end else begin
+            if (lsm_older[i*LQ_ENTRIES+j] || lsm_older[j*LQ_ENTRIES+i]) age_error = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Matrices
+  // ===========================================================================
+  a_column_cleared: assert property (@(posedge clk) disable iff (!rst_n) !column_error);
+  a_age_order: assert property (@(posedge clk) disable iff (!rst_n) !age_error);
+  a_older_valid: assert property (@(posedge clk) disable iff (!rst_n) !older_invalid_error);
+
+  // ===========================================================================
+  // Select, grant and the issue bound
+  // ===========================================================================
+  genvar pipe;
+  genvar thread;
+  genvar entry;
+  generate
+    for (pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      a_sel_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES]));
+      a_sel_valid: assert property (@(posedge clk) disable iff (!rst_n)
+          lsm_sel_valid_c0[pipe] == |lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES]);
+      a_sel_oldest: assert property (@(posedge clk) disable iff (!rst_n)
+          (lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES] & ~oldest_view) == '0);
+      a_work_conserving: assert property (@(posedge clk) disable iff (!rst_n)
+          |has_view[pipe*NAS_THREADS+:NAS_THREADS] |-> lsm_sel_valid_c0[pipe]);
+      a_grant: assert property (@(posedge clk) disable iff (!rst_n)
+          lsm_grant_c1[pipe*LQ_ENTRIES+:LQ_ENTRIES] == $past(lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES]) &&
+          lsm_grant_valid_c1[pipe] == $past(lsm_sel_valid_c0[pipe]));
+
+      for (thread = 0; thread < NAS_THREADS; thread++) begin : g_thread
+        // the thread served last yields when both have a ready load
+        a_round_robin: assert property (@(posedge clk) disable iff (!rst_n)
+            &has_view[pipe*NAS_THREADS+:NAS_THREADS] && last_thread_q[pipe] == thread |->
+            !served_view[pipe*NAS_THREADS+thread]);
+        a_thread_bound: assert property (@(posedge clk) disable iff (!rst_n)
+            has_view[pipe*NAS_THREADS+thread] && !served_view[pipe*NAS_THREADS+thread] |=>
+            !has_view[pipe*NAS_THREADS+thread] || served_view[pipe*NAS_THREADS+thread]);
+      end
+    end
+
+    for (entry = 0; entry < LQ_ENTRIES; entry++) begin : g_entry
+      localparam PIPE = entry % LD_PIPES;
+
+      // an entry that stays the oldest ready load of its thread is selected
+      // within SELECT_BOUND cycles
+      a_entry_bound: assert property (@(posedge clk) disable iff (!rst_n)
+          (oldest_view[entry] && !lsm_sel_c0[PIPE*LQ_ENTRIES+entry]) [* SELECT_BOUND - 1] ##1
+          oldest_view[entry] |-> lsm_sel_c0[PIPE*LQ_ENTRIES+entry]);
+      a_sel_parity: assert property (@(posedge clk) disable iff (!rst_n)
+          !lsm_sel_c0[(LD_PIPES-1-PIPE)*LQ_ENTRIES+entry]);
+    end
+  endgenerate
+
+endmodule
+
+bind nas_lsm nas_lsm_sva u_sva (.*);

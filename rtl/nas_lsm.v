@@ -1,0 +1,248 @@
+// =============================================================================
+// nas_lsm.v : load scheduling matrix, age matrix and issue select
+// =============================================================================
+
+module nas_lsm (
+    clk,
+    rst_n,
+    disp_thread,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
+    lq_valid,
+    lq_thread,
+    lq_issue_ok,
+    pred_row_wr_d2,
+    pred_row_lq_idx_d2,
+    pred_row_d2,
+    sq_valid,
+    sq_completed,
+    lsm_sel_c0,
+    lsm_sel_valid_c0,
+    lsm_grant_c1,
+    lsm_grant_valid_c1,
+    lsm_older
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  // ===========================================================================
+  // Local sizes
+  // ===========================================================================
+  localparam PIPE_ENTRIES = LQ_ENTRIES / LD_PIPES;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input  wire                                clk;
+  input  wire                                rst_n;
+
+  input  wire [DISP_SLOTS*TID_W-1:0]         disp_thread;
+  input  wire [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
+  input  wire [DISP_SLOTS*LQ_IDX_W-1:0]      alloc_lq_idx_d0;
+  input  wire [LQ_ENTRIES-1:0]               lq_valid;
+  input  wire [LQ_ENTRIES-1:0]               lq_thread;
+  input  wire [LQ_ENTRIES-1:0]               lq_issue_ok;
+  input  wire [DISP_SLOTS-1:0]               pred_row_wr_d2;
+  input  wire [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
+  input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_row_d2;
+  input  wire [SQ_ENTRIES-1:0]               sq_valid;
+  input  wire [SQ_ENTRIES-1:0]               sq_completed;
+
+  output wire [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
+  output wire [LD_PIPES-1:0]                 lsm_sel_valid_c0;
+  output wire [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
+  output wire [LD_PIPES-1:0]                 lsm_grant_valid_c1;
+  output wire [LQ_ENTRIES*LQ_ENTRIES-1:0]    lsm_older;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  reg  [LQ_ENTRIES*SQ_ENTRIES-1:0]           matrix_q;
+  reg  [LQ_ENTRIES*LQ_ENTRIES-1:0]           age_q;
+  reg  [LD_PIPES-1:0]                        last_thread_q;
+  reg  [LD_PIPES*LQ_ENTRIES-1:0]             grant_q;
+  reg  [LD_PIPES-1:0]                        grant_valid_q;
+
+  // ===========================================================================
+  // Column clear
+  // ===========================================================================
+  // A column stays set only while its store is valid and not completed. The
+  // mask applies to the row being written too, so a clear beats a write.
+  wire [SQ_ENTRIES-1:0] column_keep;
+
+  assign column_keep = sq_valid & ~sq_completed;
+
+  // ===========================================================================
+  // Age rows at allocation
+  // ===========================================================================
+  // Every valid load of the thread is older than a new one, and slot 0 is
+  // older than slot 1 of the same thread. A new entry's column is cleared in
+  // every other row, because it is younger than all of them.
+  wire [TID_W-1:0]      thread0;
+  wire [TID_W-1:0]      thread1;
+  wire [LQ_IDX_W-1:0]   alloc_idx0;
+  wire [LQ_IDX_W-1:0]   alloc_idx1;
+  wire                  slot0_older;
+  wire [LQ_ENTRIES-1:0] age_row0;
+  wire [LQ_ENTRIES-1:0] age_row1;
+  wire [LQ_ENTRIES-1:0] age_clear;
+
+  assign thread0     = disp_thread[0+:TID_W];
+  assign thread1     = disp_thread[TID_W+:TID_W];
+  assign alloc_idx0  = alloc_lq_idx_d0[0+:LQ_IDX_W];
+  assign alloc_idx1  = alloc_lq_idx_d0[LQ_IDX_W+:LQ_IDX_W];
+  assign slot0_older = alloc_lq_wr_d0[0] & (thread0 == thread1);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin : g_age_setup
+      localparam [LQ_IDX_W-1:0] IDX = entry;
+
+      assign age_row0[entry]  = lq_valid[entry] & (lq_thread[entry] == thread0);
+      assign age_row1[entry]  = (lq_valid[entry] & (lq_thread[entry] == thread1)) |
+          (slot0_older & (alloc_idx0 == IDX));
+      assign age_clear[entry] = (alloc_lq_wr_d0[0] & (alloc_idx0 == IDX)) |
+          (alloc_lq_wr_d0[1] & (alloc_idx1 == IDX));
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Rows
+  // ===========================================================================
+  wire [LQ_ENTRIES-1:0] ready;
+
+  generate
+    for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin : g_row
+      localparam [LQ_IDX_W-1:0]   IDX       = entry;
+      localparam [LQ_ENTRIES-1:0] SELF_MASK = {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << entry;
+
+      wire [SQ_ENTRIES-1:0] row;
+      wire [SQ_ENTRIES-1:0] row_next;
+      wire [LQ_ENTRIES-1:0] age;
+      wire [LQ_ENTRIES-1:0] age_next;
+      wire                  row_wr0;
+      wire                  row_wr1;
+      wire                  alloc0;
+      wire                  alloc1;
+
+      assign row     = matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES];
+      assign age     = age_q[entry*LQ_ENTRIES+:LQ_ENTRIES];
+      assign row_wr0 = pred_row_wr_d2[0] & (pred_row_lq_idx_d2[0+:LQ_IDX_W] == IDX);
+      assign row_wr1 = pred_row_wr_d2[1] & (pred_row_lq_idx_d2[LQ_IDX_W+:LQ_IDX_W] == IDX);
+      assign alloc0  = alloc_lq_wr_d0[0] & (alloc_idx0 == IDX);
+      assign alloc1  = alloc_lq_wr_d0[1] & (alloc_idx1 == IDX);
+
+      // scheduling row
+      assign row_next = (row_wr0 ? pred_row_d2[0+:SQ_ENTRIES] :
+                         row_wr1 ? pred_row_d2[SQ_ENTRIES+:SQ_ENTRIES] : row) & column_keep;
+
+      // ready sees this cycle's clears already
+      assign ready[entry] = lq_issue_ok[entry] & ~|(row & column_keep);
+
+      // age row, never older than itself
+      assign age_next = (alloc0 ? age_row0 :
+                         alloc1 ? age_row1 : (age & ~age_clear)) & ~SELF_MASK;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES] <= {SQ_ENTRIES{1'b0}};
+          age_q[entry*LQ_ENTRIES+:LQ_ENTRIES]    <= {LQ_ENTRIES{1'b0}};
+        end else begin
+          matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES] <= row_next;
+          age_q[entry*LQ_ENTRIES+:LQ_ENTRIES]    <= age_next;
+        end
+      end
+
+      // bits of entries that are no longer valid read as zero
+      assign lsm_older[entry*LQ_ENTRIES+:LQ_ENTRIES] = age & lq_valid;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Select per pipe
+  // ===========================================================================
+  // Pipe p serves the 32 entries of parity p. An entry is the oldest ready
+  // load of its thread when no ready entry of the pipe is older; the age rows
+  // only hold loads of the same thread, so one AND-OR gives both threads at
+  // once. Round robin picks the thread when both have one.
+  wire [LD_PIPES*LQ_ENTRIES-1:0] sel;
+  wire [LD_PIPES-1:0]            sel_valid;
+  wire [LD_PIPES-1:0]            pick_thread;
+
+  genvar pipe;
+  genvar member;
+  generate
+    for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_pipe
+      wire [PIPE_ENTRIES-1:0] pipe_ready;
+      wire [PIPE_ENTRIES-1:0] pipe_thread;
+      wire [PIPE_ENTRIES-1:0] oldest;
+      wire                    has0;
+      wire                    has1;
+
+      for (member = 0; member < PIPE_ENTRIES; member = member + 1) begin : g_member
+        localparam INDEX = member * LD_PIPES + pipe;
+
+        assign pipe_ready[member]  = ready[INDEX];
+        assign pipe_thread[member] = lq_thread[INDEX];
+      end
+
+      for (member = 0; member < PIPE_ENTRIES; member = member + 1) begin : g_oldest
+        localparam INDEX = member * LD_PIPES + pipe;
+
+        wire [PIPE_ENTRIES-1:0] older_in_pipe;
+
+        genvar column;
+        for (column = 0; column < PIPE_ENTRIES; column = column + 1) begin : g_column
+          assign older_in_pipe[column] = age_q[INDEX*LQ_ENTRIES+column*LD_PIPES+pipe];
+        end
+
+        assign oldest[member] = pipe_ready[member] & ~|(pipe_ready & older_in_pipe);
+      end
+
+      assign has0 = |(pipe_ready & ~pipe_thread);
+      assign has1 = |(pipe_ready & pipe_thread);
+
+      assign sel_valid[pipe]   = has0 | has1;
+      assign pick_thread[pipe] = (has0 & has1) ? ~last_thread_q[pipe] : has1;
+
+      for (member = 0; member < PIPE_ENTRIES; member = member + 1) begin : g_sel
+        localparam INDEX = member * LD_PIPES + pipe;
+
+        assign sel[pipe*LQ_ENTRIES+INDEX] = oldest[member] &
+            (pipe_thread[member] == pick_thread[pipe]);
+      end
+
+      // the other parity never goes to this pipe
+      for (member = 0; member < PIPE_ENTRIES; member = member + 1) begin : g_other
+        localparam INDEX = member * LD_PIPES + (LD_PIPES - 1 - pipe);
+
+        assign sel[pipe*LQ_ENTRIES+INDEX] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Round robin and grant
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_thread_q <= {LD_PIPES{1'b0}};
+      grant_q       <= {(LD_PIPES * LQ_ENTRIES) {1'b0}};
+      grant_valid_q <= {LD_PIPES{1'b0}};
+    end else begin
+      last_thread_q <= (sel_valid & pick_thread) | (~sel_valid & last_thread_q);
+      grant_q       <= sel;
+      grant_valid_q <= sel_valid;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign lsm_sel_c0         = sel;
+  assign lsm_sel_valid_c0   = sel_valid;
+  assign lsm_grant_c1       = grant_q;
+  assign lsm_grant_valid_c1 = grant_valid_q;
+
+endmodule
