@@ -55,7 +55,6 @@ module nas_alloc (
   localparam CMT_SLOTS       = DISP_SLOTS;
   localparam SLOT_CNT_W      = 2;
   localparam LQ_HALF_W       = LQ_IDX_W - 1;
-  localparam LQ_PICK_LEVELS  = LQ_IDX_W;
   localparam SQ_PICK_W       = 1 << SQ_IDX_W;
   localparam SQ_LOW_W        = 32;
   localparam SQ_HIGH_W       = SQ_ENTRIES - SQ_LOW_W;

@@ -181,7 +181,7 @@ module nas_alloc_sva (
       // loads, oldest first
       span      = tag_dist(load_tail_q[t*TAG_W+:TAG_W], load_head_q[t*TAG_W+:TAG_W]);
       seen_kill = 1'b0;
-      if (span != lq_count_q[t*LQ_CNT_W+:LQ_CNT_W]) count_error = 1'b1;
+      if (span != 32'(lq_count_q[t*LQ_CNT_W+:LQ_CNT_W])) count_error = 1'b1;
       if (span > LQ_ENTRIES - LQ_MIN) count_error = 1'b1;
       for (int k = 0; k < loop_span; k++) begin
         if (k < span) begin
@@ -193,7 +193,7 @@ module nas_alloc_sva (
               load_head_entry_q[(t*CMT_SLOTS+k)*LQ_IDX_W+:LQ_IDX_W] != lq_entry) begin
             head_entry_error = 1'b1;
           end
-          if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+          if (alloc_flush_f1 && int'(alloc_flush_thread_f1) == t) begin
             lq_mapped_flushed[lq_entry] = 1'b1;
             if (seen_kill && !lq_flush_kill[lq_entry]) lq_suffix_error = 1'b1;
             seen_kill = seen_kill | lq_flush_kill[lq_entry];
@@ -204,7 +204,7 @@ module nas_alloc_sva (
       // stores, oldest first; committed ones are never killed
       span      = tag_dist(store_tail_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]);
       seen_kill = 1'b0;
-      if (span != sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]) count_error = 1'b1;
+      if (span != 32'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W])) count_error = 1'b1;
       if (span > SQ_ENTRIES - SQ_MIN) count_error = 1'b1;
       if (tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]) > span) begin
         count_error = 1'b1;
@@ -219,7 +219,7 @@ module nas_alloc_sva (
               store_commit_entry_q[t*SQ_IDX_W+:SQ_IDX_W] != sq_entry) begin
             head_entry_error = 1'b1;
           end
-          if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+          if (alloc_flush_f1 && int'(alloc_flush_thread_f1) == t) begin
             sq_mapped_flushed[sq_entry] = 1'b1;
             if (seen_kill && !sq_flush_kill[sq_entry]) sq_suffix_error = 1'b1;
             if (sq_flush_kill[sq_entry] &&
@@ -233,15 +233,21 @@ module nas_alloc_sva (
       end
     end
 
-    if (lq_total_q != lq_count_q[0+:LQ_CNT_W] + lq_count_q[LQ_CNT_W+:LQ_CNT_W]) count_error = 1'b1;
-    if (sq_total_q != sq_count_q[0+:SQ_CNT_W] + sq_count_q[SQ_CNT_W+:SQ_CNT_W]) count_error = 1'b1;
+    if (32'(lq_total_q) != 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W])) begin
+      count_error = 1'b1;
+    end
+    if (32'(sq_total_q) != 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W])) begin
+      count_error = 1'b1;
+    end
 
     // each thread keeps its minimum: max(c0, MIN) + max(c1, MIN) <= entries
-    if (at_least(lq_count_q[0+:LQ_CNT_W], LQ_MIN) + at_least(lq_count_q[LQ_CNT_W+:LQ_CNT_W], LQ_MIN)
+    if (at_least(32'(lq_count_q[0+:LQ_CNT_W]), LQ_MIN) +
+        at_least(32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]), LQ_MIN)
         > LQ_ENTRIES) begin
       reserve_error = 1'b1;
     end
-    if (at_least(sq_count_q[0+:SQ_CNT_W], SQ_MIN) + at_least(sq_count_q[SQ_CNT_W+:SQ_CNT_W], SQ_MIN)
+    if (at_least(32'(sq_count_q[0+:SQ_CNT_W]), SQ_MIN) +
+        at_least(32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]), SQ_MIN)
         > SQ_ENTRIES) begin
       reserve_error = 1'b1;
     end
@@ -251,9 +257,9 @@ module nas_alloc_sva (
   // Free lists, counts and rings
   // ===========================================================================
   a_lq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      lq_mapped == ~lq_free_q && lq_live == lq_used && lq_used == lq_total_q);
+      lq_mapped == ~lq_free_q && lq_live == lq_used && lq_used == 32'(lq_total_q));
   a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      sq_mapped == ~sq_free_q && sq_live == sq_used && sq_used == sq_total_q);
+      sq_mapped == ~sq_free_q && sq_live == sq_used && sq_used == 32'(sq_total_q));
   a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
   a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);
   a_head_entries: assert property (@(posedge clk) disable iff (!rst_n) !head_entry_error);
