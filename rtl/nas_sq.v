@@ -717,6 +717,7 @@ module nas_sq (
       .entry_cause           (entry_cause),
       .entry_done            (entry_done),
       .entry_reported        (entry_reported),
+      .done_set              (done_set),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),

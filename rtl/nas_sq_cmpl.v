@@ -12,6 +12,7 @@ module nas_sq_cmpl (
     entry_cause,
     entry_done,
     entry_reported,
+    done_set,
     alloc_flush_f1,
     alloc_flush_thread_f1,
     alloc_flush_rob_tag_f1,
@@ -41,6 +42,7 @@ module nas_sq_cmpl (
   input  wire [SQ_ENTRIES*CAUSE_W-1:0]   entry_cause;
   input  wire [SQ_ENTRIES-1:0]           entry_done;
   input  wire [SQ_ENTRIES-1:0]           entry_reported;
+  input  wire [SQ_ENTRIES-1:0]           done_set;
 
   // flush
   input  wire                            alloc_flush_f1;
@@ -81,8 +83,8 @@ module nas_sq_cmpl (
   // ===========================================================================
   // Pending reports
   // ===========================================================================
-  // The flushed thread picks nothing in the flush cycle, so a pick never names
-  // an entry that is being removed.
+  // A search report is taken in the cycle it arrives. The flushed thread picks
+  // nothing in the flush cycle, so a pick never names an entry being removed.
   wire [SQ_ENTRIES-1:0]             pending;
   wire [NAS_THREADS-1:0]            available;
   wire [NAS_THREADS*SQ_ENTRIES-1:0] first;
@@ -90,7 +92,7 @@ module nas_sq_cmpl (
   genvar e;
   generate
     for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_pending
-      assign pending[e] = entry_valid[e] & ~entry_reported[e] & (entry_trap[e] | entry_done[e]) &
+      assign pending[e] = entry_valid[e] & ~entry_reported[e] & (entry_trap[e] | entry_done[e] | done_set[e]) &
           ~(alloc_flush_f1 & (entry_thread[e*TID_W+:TID_W] == alloc_flush_thread_f1));
     end
   endgenerate

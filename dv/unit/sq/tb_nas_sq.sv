@@ -328,7 +328,7 @@ module tb_nas_sq;
   int      cnt_alloc, cnt_addr_first, cnt_data_first, cnt_trap, cnt_fault, cnt_cmpl;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
-  int      cnt_filt, cnt_filt_nonzero, cnt_fill_same;
+  int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset;
 
   // ===========================================================================
   // Helpers
@@ -1118,7 +1118,7 @@ module tb_nas_sq;
         word_span      = 4;
         run_cycles     = 4000;
       end
-      "random": begin
+      "reset", "random": begin
         misalign_pct  = 3;
         fault_pct     = 2;
         flush_pct     = 2;
@@ -1172,6 +1172,73 @@ module tb_nas_sq;
     if (count == 0) fail($sformatf("scenario produced no %s", what));
   endtask
 
+  task automatic reset_model();
+    free_list.delete();
+    stale_list.delete();
+    rsearch_exp.delete();
+    done_queue.delete();
+    resp_queue.delete();
+    fill_queue.delete();
+    last_done_cycle = now;
+    next_mshr = '0;
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      st[i] = '{default: 0};
+      free_list.push_back(i);
+    end
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      order[t].delete();
+      tail_tag[t]     = '0;
+      next_rob[t]     = 8'($urandom);
+      data_seq[t]     = '0;
+      refusing[t]     = 1'b0;
+      refused_idx[t]  = -1;
+      refused_miss[t] = 1'b0;
+      fill_cycle[t]   = NEVER;
+    end
+    foreach (kill_now[i]) kill_now[i] = 1'b0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      filt_pending[p] = 1'b0;
+      fp_idx[p] = -1;
+    end
+    flush_req  = 1'b0;
+    flushing   = 1'b0;
+    commit_now = 1'b0;
+    resp_now   = 1'b0;
+    done_now   = 1'b0;
+    for (int s = 0; s < DISP_SLOTS; s++) alloc_idx[s] = -1;
+    clear_inputs();
+  endtask
+
+  // Reset in mid-traffic with transfers offered on every port, which must have
+  // no effect, then a clean restart.
+  task automatic reset_in_traffic();
+    rst_n = 1'b0;
+    for (int c = 0; c < RESET_LEN; c++) begin
+      @(posedge clk);
+      #0.1;
+      stop_valid        = 1'b1;
+      stop_sq_idx       = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
+      stdata_valid      = 1'b1;
+      stdata_sq_idx     = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
+      alloc_sq_wr_d0    = '1;
+      alloc_sq_idx_d0   = {DISP_SLOTS{SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1))}};
+      alloc_sq_commit   = 1'b1;
+      lq_psearch_done   = 1'b1;
+      amo_dr_ready      = 1'b1;
+      amo_dr_resp_valid = 1'b1;
+      amo_sq_cmpl_ready = 1'b1;
+      alloc_flush_f1    = 1'b1;
+      @(negedge clk);
+      if (sq_valid != '0 || sq_dr_valid || sq_cmpl_valid || sq_psearch_valid || sq_rsearch_valid ||
+          sq_free || sq_flush_kill != '0) begin
+        fail("an output is active in reset");
+      end
+    end
+    reset_model();
+    rst_n = 1'b1;
+    cnt_reset++;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1180,36 +1247,20 @@ module tb_nas_sq;
 
     errors = 0;
     now = 0;
-    last_done_cycle = 0;
-    next_mshr = '0;
-    for (int i = 0; i < SQ_ENTRIES; i++) begin
-      st[i] = '{default: 0};
-      free_list.push_back(i);
-    end
-    for (int t = 0; t < NAS_THREADS; t++) begin
-      tail_tag[t]  = '0;
-      next_rob[t]  = 8'($urandom);
-      data_seq[t]  = '0;
-      refusing[t]  = 1'b0;
-      refused_idx[t] = -1;
-      refused_miss[t] = 1'b0;
-      fill_cycle[t] = NEVER;
-    end
-    foreach (kill_now[i]) kill_now[i] = 1'b0;
-    for (int p = 0; p < LD_PIPES; p++) begin
-      filt_pending[p] = 1'b0;
-      fp_idx[p] = -1;
-    end
-    flush_req = 1'b0;
-    flushing  = 1'b0;
-    clear_inputs();
+    reset_model();
 
     rst_n = 1'b0;
     repeat (RESET_LEN) @(negedge clk);
     rst_n = 1'b1;
 
     // traffic
-    repeat (run_cycles) one_cycle();
+    if (test_name == "reset") begin
+      repeat (run_cycles / 2) one_cycle();
+      reset_in_traffic();
+      repeat (run_cycles / 2) one_cycle();
+    end else begin
+      repeat (run_cycles) one_cycle();
+    end
 
     // wind down: no new stores, no random flush, everything drains
     alloc_pct  = 0;
@@ -1301,6 +1352,7 @@ module tb_nas_sq;
         word_span      = 4;
         run_cycles     = 4000;
       end
+      "reset": require("resets in traffic", cnt_reset);
       "random": begin
         require("misses", cnt_miss);
         require("flushes", cnt_flush);
