@@ -138,16 +138,16 @@ module nas_sq_sva (
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic logic [TAG_W-1:0] tag_of(input int e);
-    return sq_tag[e*TAG_W+:TAG_W];
+  function automatic logic [TAG_W-1:0] tag_of(input logic [SQ_IDX_W-1:0] idx);
+    return sq_tag[int'(idx)*TAG_W+:TAG_W];
   endfunction
 
-  function automatic logic [TID_W-1:0] thread_of(input int e);
-    return sq_thread[e*TID_W+:TID_W];
+  function automatic logic [TID_W-1:0] thread_of(input logic [SQ_IDX_W-1:0] idx);
+    return sq_thread[int'(idx)*TID_W+:TID_W];
   endfunction
 
-  function automatic logic [ROB_TAG_W-1:0] rob_of(input int e);
-    return sq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W];
+  function automatic logic [ROB_TAG_W-1:0] rob_of(input logic [SQ_IDX_W-1:0] idx);
+    return sq_rob_tag[int'(idx)*ROB_TAG_W+:ROB_TAG_W];
   endfunction
 
   function automatic logic younger_or_equal(input logic [ROB_TAG_W-1:0] a,
@@ -176,13 +176,13 @@ module nas_sq_sva (
     for (int t = 0; t < NAS_THREADS; t++) begin
       for (int b = 0; b < FILTER_BUCKETS; b++) begin
         filter_next[t][b] = filter_ref[t][b];
-        if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) begin
+        if (filt_inc_valid && filt_inc_thread == TID_W'(t) && filt_inc_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]++;
         end
-        if (sq_free && sq_free_thread == t && free_bucket == b) begin
+        if (sq_free && sq_free_thread == TID_W'(t) && free_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]--;
         end
-        if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+        if (alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t)) begin
           filter_next[t][b] -= int'(filt_flush_dec[b*FLUSH_DEC_W+:FLUSH_DEC_W]);
         end
         if (filter_next[t][b] < 0) filter_bad_low = 1'b1;
@@ -236,17 +236,17 @@ module nas_sq_sva (
     psearch_entry_ok = 1'b0;
     rsearch_entry_ok = 1'b0;
     for (int e = 0; e < SQ_ENTRIES; e++) begin
-      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(e) == sq_cmpl_thread &&
-          rob_of(e) == sq_cmpl_rob_tag) begin
+      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(SQ_IDX_W'(e)) == sq_cmpl_thread &&
+          rob_of(SQ_IDX_W'(e)) == sq_cmpl_rob_tag) begin
         cmpl_entry_done = cmpl_entry_done | (entry_done[e] & entry_searched[e]);
         cmpl_entry_trap = cmpl_entry_trap | entry_trap[e];
       end
-      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(e) == sq_psearch_thread &&
-          tag_of(e) == sq_psearch_tag && entry_searched[e] && !entry_done[e] && entry_resolved[e]) begin
+      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(SQ_IDX_W'(e)) == sq_psearch_thread &&
+          tag_of(SQ_IDX_W'(e)) == sq_psearch_tag && entry_searched[e] && !entry_done[e] && entry_resolved[e]) begin
         psearch_entry_ok = 1'b1;
       end
-      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(e) == sq_rsearch_thread &&
-          tag_of(e) == sq_rsearch_tag && !entry_trap[e]) begin
+      if (sq_valid[e] && !sq_flush_kill[e] && thread_of(SQ_IDX_W'(e)) == sq_rsearch_thread &&
+          tag_of(SQ_IDX_W'(e)) == sq_rsearch_tag && !entry_trap[e]) begin
         rsearch_entry_ok = 1'b1;
       end
     end
@@ -307,7 +307,7 @@ module nas_sq_sva (
       a_search_in_order : assert property (@(posedge clk) disable iff (!rst_n)
           search_set[e] |-> sq_valid[e] && entry_resolved[e] && !entry_trap[e] &&
           !entry_searched[e] && !sq_flush_kill[e] &&
-          tag_of(e) == sq_search_ptr[thread_of(e)*TAG_W+:TAG_W]);
+          tag_of(SQ_IDX_W'(e)) == sq_search_ptr[thread_of(SQ_IDX_W'(e))*TAG_W+:TAG_W]);
     end
   endgenerate
 
