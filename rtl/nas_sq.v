@@ -333,6 +333,8 @@ module nas_sq (
     endcase
   end
 
+  // A trapped store keeps an empty byte mask, so no load forwards from it or
+  // waits for it, and no search is made for it.
   wire                     a2_trap  = a2_misaligned | a2_range_fault;
   wire [CAUSE_W-1:0]       a2_cause = a2_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_FAULT;
   wire [MASK_W-1:0]        a2_mask  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);

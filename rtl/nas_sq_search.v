@@ -187,6 +187,8 @@ module nas_sq_search (
       reg  [FILTER_BUCKETS*FLUSH_DEC_W-1:0] bucket_dec;
 
       // candidate at the search pointer
+      // A trapped store never resolves, so the pointer stays on it until the
+      // flush that follows its report removes it.
       always @(*) begin : p_match
         integer e;
         for (e = 0; e < SQ_ENTRIES; e = e + 1) begin
