@@ -121,8 +121,8 @@ lint: check-tools
 VL_DIR        := $(TEST_DIR)/verilator
 VL_BIN        := $(VL_DIR)/obj/tb_sim
 
-# The generated C++ is compiled at -O0: on two jobs the testbench built in
-# 70 s so, against 170 s at -O1 and 235 s at the default -Os.
+# The generated C++ is compiled at -O0, because on two jobs the testbench
+# built in about 70 s, against 170 s at -O1 and 235 s at the default -Os.
 VL_CXX_OPT    ?= -O0
 VL_BUILD      := $(VERILATOR) --binary --timing --assert \
                  --x-initial unique --x-assign unique \
@@ -204,7 +204,7 @@ $(TEST_DIR)/sim.check:
 	else cat $(TEST_DIR)/sim.check.log; echo "test: the simulator build failed"; exit 1; fi
 
 $(VL_BIN): FORCE
-	@echo "$(VL_BUILD)"
+	@echo '$(VL_BUILD)'
 	@if $(VL_BUILD) > $(VL_DIR)/build.log 2>&1; then tail -n 3 $(VL_DIR)/build.log; \
 	else cat $(VL_DIR)/build.log; rm -f $@; echo "test: the Verilator build failed"; exit 1; fi
 

@@ -43,6 +43,8 @@ RUN_ERROR = re.compile(setting("MUTANT_RUN_ERROR_RE"), re.MULTILINE)
 # Table
 # -----------------------------------------------------------------------------
 def read_table(path):
+    if not os.path.isfile(path):
+        sys.exit("mutants: %s is missing (dv/mutants/draw.py draws it)" % path)
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
