@@ -149,11 +149,14 @@ def outside_brackets(region, position):
 
 
 def off_by_one(code, start, end):
+    """Sized literals first; a bare integer only where no replication is near."""
     region = code[start:end]
-    for match in re.finditer(r"(\d+)'([dDhHbB])([0-9a-fA-F_]+)|(?<![\w'.$])(\d+)(?![\w'.])", region):
+    sized = list(re.finditer(r"(\d+)'([dDhHbB])([0-9a-fA-F_]+)", region))
+    bare = [] if "{" in region else list(re.finditer(r"(?<![\w'.$])(\d+)(?![\w'.])", region))
+    for match in sized + bare:
         if not outside_brackets(region, match.start()):
             continue
-        if match.group(1):
+        if len(match.groups()) == 3:
             width = int(match.group(1))
             base = {"d": 10, "h": 16, "b": 2}[match.group(2).lower()]
             value = int(match.group(3).replace("_", ""), base)
@@ -161,7 +164,7 @@ def off_by_one(code, start, end):
             digits = {10: "{:d}", 16: "{:x}", 2: "{:b}"}[base].format(new_value)
             text = "%d'%s%s" % (width, match.group(2), digits)
         else:
-            text = str(int(match.group(4)) + 1)
+            text = str(int(match.group(1)) + 1)
         new_region = region[: match.start()] + text + region[match.end():]
         return code[:start] + new_region + code[end:]
     return None
