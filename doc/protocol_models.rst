@@ -1,0 +1,481 @@
+===============
+Protocol Models
+===============
+
+.. sectnum::
+
+Design
+======
+
+Two Murphi models check the protocols that the load-store unit shares with the
+L1 data cache and the ordering rules of its load pipe before the RTL of those
+parts is written. Both run at the smallest size at which requests collide, one
+clock cycle per transition, and both are checked with rumur, whose generated C
+is compiled with ``gcc -O2 -mcx16``. ``make model`` builds and runs them (the
+rules are in ``model/model.mk`` and work alone with
+``make -f model/model.mk model`` from the repository root). The target fails
+when a model reports an error, when a run passes 300 s, or when the checker or
+compiler is missing. Build products go to ``$(BUILD_DIR)/model``
+(``/work/build/model`` unless ``BUILD_DIR`` is set).
+
+The models are listed below.
+
+============================  ==================================================
+File                          Contents
+============================  ==================================================
+``model/l1_messages.m``       Messages between the load-store unit, the L1 and
+                              a second core: loads, fills, drains, invalidations,
+                              LR/SC reservation
+``model/ordering_pipe.m``     Dispatch, scheduling matrix, load pipe c0 to c4,
+                              resolution and pre-commit searches, searched-store
+                              filter, drain, commit and flush, cycle by cycle
+``model/model.mk``            Make rules for the four runs of Section 7
+``model/run_model.sh``        Runs one checker binary with a time limit and
+                              judges its log
+============================  ==================================================
+
+Every message that arrives in a state that does not expect it stops the check
+with an ``assert`` naming the message. Deadlock is checked by a ``liveness``
+property in each model: from every reachable state a state must be reachable in
+which all operations have finished. Each model also carries ``cover``
+statements for the cases it is meant to reach, and a cover that is never hit
+fails the run, so a model that quietly stops exploring cannot pass.
+
+L1 message model
+================
+
+Contents
+--------
+
+The model holds two threads, one L1 line that contains the reserved granule,
+two MSHR ids, one load port and one drain port. Thread 0 runs LR, SC and a
+store to the granule in program order. Thread 1 runs a load and two stores to
+the same granule. The second core appears only through invalidations, and each
+invalidation is taken to be followed by a write of the second core. The line
+may start present or absent.
+
+The messages and the rules that the model enforces are listed below.
+
+=====================  ==============  =========================================
+Message                Timing          Rule in the model
+=====================  ==============  =========================================
+Load request           cycle t         One per cycle. An LR request sets the
+                                       reservation.
+Load response          t + 2           Hit only if the line was present at t.
+                                       Miss names the MSHR pending for the line.
+                                       Replay at any time.
+Fill                   any cycle       Only for a pending MSHR. Wakes every
+                                       load and store waiting on that id.
+Drain request          cycle t         Carries thread, SQ index and SC bit.
+                                       Answer fixed at t.
+Drain response         t + 2           Ack, miss or retry (Section 4.1).
+Invalidation           any cycle       Only for a present line. Clears the
+                                       reservation.
+=====================  ==============  =========================================
+
+The L1 side chooses freely among the answers the rules allow. The load-store
+unit side follows the rules of Section 4.1. Ghost state records whether anyone
+other than thread 0 wrote the granule since the LR read it, and an SC ack with
+such a write in between is an error.
+
+The model checks the following properties.
+
+=========================================  =====================================
+Property                                   Form
+=========================================  =====================================
+Load response only for a load in flight    assert
+Drain response only for a store in flight  assert (also catches a second ack)
+Stale drain copy never acked               assert
+Drains of a thread acked in order          assert
+Miss names an MSHR not yet filled          assert
+SC ack with no foreign write since the LR  assert
+MSHR pending only for an absent line       invariant
+Every load and store finishes              liveness
+=========================================  =====================================
+
+The switch ``SC_EXEMPT`` (default ``true``) selects the SC exemption of
+Section 4.1. With ``SC_EXEMPT = false`` the model shows the deadlock of test
+case T1. ``make model`` runs both settings and requires the second one to
+report the violation.
+
+What it leaves out
+------------------
+
+The second load port, AMOs with their line lock and deferred invalidations,
+more than one line, an LR/SC sequence in thread 1, store data values and drain
+backpressure are left out. A thread that does not send in a cycle stands for a
+busy port, and the choice of thread on the drain port is free rather than
+alternating, which allows every order that alternation allows. A replay makes
+the load ready in the next cycle.
+
+Ordering pipe model
+===================
+
+Contents
+--------
+
+The model holds four ops, two stores S0 and S1 and two loads L0 and L1, each
+with its own queue entry, and two words A and B whose halves (low and high
+4 bytes) stand for byte masks. Loads are 8 bytes wide. Stores write the whole
+word or its low half. Each program fixes the order and operands of the ops,
+and the model checks the six programs below together.
+
+=======  ===============  ======================================================
+Program  Order            Operands (word A unless noted)
+=======  ===============  ======================================================
+0        S0 L0 S1 L1      Full words
+1        S0 S1 L0 L1      S1 writes the low half
+2        S0 L0 S1 L1      S0 writes the low half
+3        S0 S1 L0 L1      S1 to word B
+4        S0 L0 L1 S1      Full words
+5        S0 L0 S1 L1      L1 to word B
+=======  ===============  ======================================================
+
+With ``THREADS = 2`` thread 0 runs S0 L0 L1 or L0 S0 L1 and thread 1 runs S1,
+dispatched first or last, which gives four programs. All ops go to word A.
+``FILTER_ALIAS`` (default ``true``) puts A and B in one filter bucket.
+
+The pipeline follows the plan cycle by cycle, as listed below.
+
+=============  =================================================================
+Stage          Model
+=============  =================================================================
+D0             Allocation. The predictor vector is a free choice over the
+               load's older stores of its thread.
+D1             FP is the youngest predicted store still in the SQ.
+D2             Row written from the vector, masked by valid and not completed.
+               A column clear in the same cycle wins.
+Ready          Row empty, address written, no wait pending.
+c0             Selected, counted as issued.
+c1             L1 read of the word, filter count read.
+c2             One SQ entry read through the FP, one compare. Forward when the
+               store is valid, same thread, older, completed, same word and
+               covering the load. Partial overlap waits for that store's ack.
+               Recheck marks resolved. Filter wait decided.
+c3             L1 answer: hit or miss (a miss waits for a free-running wake).
+               Bound on a hit or a forward.
+c4             Writeback.
+=============  =================================================================
+
+A store's address write is followed one cycle later by its resolution search.
+The pre-commit search takes the oldest completed, unsearched store of the
+thread in any cycle after completion, and may wait any number of cycles
+(standing for the SEARCH_AHEAD limit). A store is reported to the ROB once it
+has been searched and no load holds a recheck mark from it or a younger store.
+Commit takes up to two ops a cycle with at most one store, in order, and stops
+at the load named by a pending ordering-flush request. Committed stores drain
+in order, pipelined, with the write at acceptance and the SQ entry freed at the
+ack two cycles later. A refused drain (miss or retry) arms the L1's
+refuse-until-resent state for its thread. The ROB takes an ordering-flush
+request at once and flushes the load and every younger op of its thread.
+
+With two threads, a drain accepted from one thread enters the coherence search
+of the other thread's loads in the acceptance cycle.
+
+The model checks the following properties.
+
+==================================================  ============================
+Property                                            Form
+==================================================  ============================
+Committed load returns, for each half, its          assert at commit
+youngest older same-thread store or memory
+No load commits with a violation flagged            assert at commit
+No load commits before an older store's search      assert
+Forwarding only within a thread                     assert
+Drains acked in order, each store written once      assert
+Stale drain copy never acked                        assert
+Filter count equals the searched, undrained stores  invariant
+Two threads: a value from the other thread is       assert at commit
+coherence-later than the own youngest store, and
+same-address loads read in coherence order
+Every op commits and every store drains             liveness
+==================================================  ============================
+
+What it leaves out
+------------------
+
+The model leaves out predictor training and the epoch clear (the vector is a
+free choice at every dispatch, which includes every trained or cleared
+content), AMOs, LR/SC, fences, traps, L1 invalidations and MSHR ids (the L1
+message model covers them), and register access. Each load owns one pipe, so
+the oldest-ready select and the thread round robin are not exercised.
+Dispatch is as fast as allowed, with at most one load in a group. At most one
+operand (load address, store address or store data) is written per cycle. A
+flush takes effect at the end of the cycle it is taken, with dispatch held for
+one cycle, instead of through the registered flush. Drain miss and retry are
+one refusal followed by a resend at any later cycle. Queue entries are fixed
+per op, so free lists, wrap bits and entry reuse are not modelled.
+
+Flushes at any uncommitted op (branch mispredictions) are enabled by
+``MISPREDICT_FLUSH``. They are off in ``make model`` because the state space
+grows past the time limit, so only ordering flushes are checked there. A
+flush in the same cycle as a search is reached only through ordering flushes.
+
+Decided rules
+=============
+
+The models needed the rules below beyond what the plan states. Each is written
+as it should appear in the interface specification.
+
+L1 interface
+------------
+
+The L1 and drain-port rules are listed below.
+
+====  ==========================================================================
+Rule  Text
+====  ==========================================================================
+L1    Within one cycle the L1 orders a load read before an invalidation and
+      an invalidation before a drain write. A load accepted in the cycle of an
+      invalidation of its line may hit with the data from before it.
+L2    The L1 fixes a drain's answer in its acceptance cycle. A drain that will
+      be refused arms the refuse-until-resent state at acceptance, naming the
+      thread and SQ index. While armed, every other drain of that thread is
+      answered retry, whatever the line state, and does not move the arming.
+      A drain that carries the armed index disarms it and is answered afresh.
+L3    A load or drain that found its line absent, and whose MSHR fill was
+      signalled before its response cycle, is answered replay (load) or
+      retry (drain), never miss.
+L4    A miss with a fill of the same MSHR in the same cycle leaves a waiting
+      drain ready, as it does a load.
+L5    A miss or retry response marks as stale every later drain of the same
+      thread still in flight, including one sent in the response cycle. The
+      response of a stale drain is ignored, and an ack there is a protocol
+      error. The thread rewinds to the refused store, once.
+L6    The drain port carries an SC bit. A refused SC drain does not arm the
+      refuse-until-resent state.
+L7    A refused SC checks the reservation in its response cycle. If it is
+      clear the SC fails at once without waiting for a fill, frees its SQ
+      entry, and the drain pointer moves past it. An SC waiting at the head of
+      drain fails in the first cycle it finds the reservation clear.
+L8    Every L1 request of an LR sets the reservation, so the request that
+      finally hits is the one that counts. A clear beats a set in the same
+      cycle. A drain of the other thread to the granule clears it at
+      acceptance, whatever its answer.
+====  ==========================================================================
+
+Ordering checker and pipe
+-------------------------
+
+The pipe, search and filter rules are listed below.
+
+====  ==========================================================================
+Rule  Text
+====  ==========================================================================
+O1    A load keeps one recheck mark, the youngest store tag among the searches
+      that hit it in c0 to c2.
+O2    A search that hits a load in its c2 cycle is resolved in that cycle with
+      that cycle's forwarding result.
+O3    The saved forwarding-store tag is written at every c2 (the store's tag
+      on a forward, invalid otherwise) and is used only for loads past c2.
+O4    At c2 a load waits on the filter when the count read at c1 was
+      non-zero, an older store of its thread that has been searched (as of
+      c2) is not yet acked, and the full-forward exemption does not apply. It
+      waits for the ack of the youngest such store. The exemption uses the
+      FP store's searched state at c2 and the count read at c1.
+O5    The filter count is raised at the end of the pre-commit search cycle and
+      lowered in the cycle of the drain ack or of the flush that removes the
+      store.
+O6    A partial overlap with the FP store waits for that store's ack, and a
+      recheck mark on such a load becomes a flag.
+O7    The ordering-flush request is registered from the flags, names the
+      oldest flagged load, and may move to an older load while pending. The
+      ROB blocks commit of that load and younger ones from the first cycle the
+      request is valid.
+O8    The coherence search for a drain write of the other thread uses the
+      load states of the acceptance cycle, whatever the answer of the drain.
+O9    The LSM column clear is a pulse in the cycle a store completes, and it
+      also masks the row written in that cycle.
+====  ==========================================================================
+
+Findings
+========
+
+L1 message model
+----------------
+
+With ``SC_EXEMPT = false`` the model finds the deadlock of T1. An SC that was
+refused, and whose reservation was then cleared, fails and is never sent
+again, so the refuse-until-resent state armed by its refusal retries every
+later drain of the thread. Rules L6 and L7 remove it, and the model passes
+with them.
+
+An earlier form of the model rewound the thread to its oldest unacknowledged
+store on every refusal, as the plan describes. The model found T2, in which a
+retry of a later drain, arriving in the cycle the refused store is sent again,
+rewinds past the new copy, so one store is written twice. Rule L5 fixes it.
+Writing the model also needed rules L2 and L3 (an L1 that decided at the
+response could not know which later drains to retry).
+
+Ordering pipe model
+-------------------
+
+The model finds no error in the rules of Section 4.2. To see that its checks
+can fail, alternative rules were tried on edited copies of the model outside
+the repository. These runs are not part of ``make model``. They were measured
+while other runs shared the machine, so their times are indicative only.
+
+=======================================  ==========  =========  =====  =========
+Alternative                              Result      States     Time   Test case
+=======================================  ==========  =========  =====  =========
+Mark left in c2 resolved next cycle      data error  68,694     6 s    T3
+Full forward never waits on filter       data error  237,490    13 s   T4
+No filter wait                           data error  68,439     6 s    T5
+Pre-commit search does not search        data error  84,886     7 s    T6
+No coherence search, two threads         CoRR error  217,319    7 s    T7
+Row write beats column clear, program 1  deadlock    366,363    67 s   T8
+Report does not wait for marks           pass        1,059,989  171 s  none
+Coherence search at the drain ack        pass        1,089,580  228 s  none
+=======================================  ==========  =========  =====  =========
+
+The coherence-search run used an earlier two-thread program list of eight
+programs (thread 1's store at each of the four dispatch positions), which was
+cut to four to stay within the time limit.
+
+The report does not need to wait for recheck marks with the latencies of the
+plan, because a marked load reaches writeback two cycles after c2 and its flag
+blocks commit one cycle after c2. The wait is kept as margin. The coherence
+search gives the same result at acceptance and at the ack, because a load bound
+by the ack cycle made its L1 read before acceptance. Rule O8 keeps it at
+acceptance so that it does not depend on the drain response latency.
+
+Directed tests
+==============
+
+Each counterexample is written below as a directed test. Cycles are numbered
+from the first dispatch. All addresses are one 8-byte word A unless noted.
+
+T1, refused SC followed by later stores
+---------------------------------------
+
+Stimulus. Thread 0 runs LR A, SC A, then a store to A. The LR hits. The SC is
+sent to the drain port while the reservation is valid, and the L1 invalidates
+A in the same cycle, so the SC is refused (the MSHR taken for it fills one
+cycle later, so the answer two cycles after acceptance is a retry, rule L3).
+The SC finds the reservation clear at its response and fails. The younger
+store commits and drains.
+
+Expected. The SC reports failure and the younger store is acked after the line
+is filled again, without further SC traffic.
+
+Seen without rules L6 and L7. The L1 answers retry to every drain of thread 0
+from then on, and the store never drains.
+
+T2, retry of a later drain in the cycle of a resend
+---------------------------------------------------
+
+Stimulus. Line A is absent. Thread 1 sends store ST0 to A in cycle 0 (the L1
+allocates an MSHR and will refuse it) and ST1 in cycle 1 (retry, refuse-until-
+resent). The MSHR fills in cycle 1, so ST0's response in cycle 2 is retry
+(rule L3). ST0 is sent again in cycle 3 and acked. ST1's retry arrives in
+cycle 3.
+
+Expected. ST0 is written once, ST1 after it, and ST1's response in cycle 3 is
+ignored as stale.
+
+Seen with the rewind to the oldest unacknowledged store on every refusal. ST1's
+retry rewinds thread 1 to ST0 again, ST0's ack in cycle 5 arrives for a store
+the unit has already set back to unsent, and ST0 is sent and written a second
+time.
+
+T3, search in the c2 cycle of a load
+------------------------------------
+
+Stimulus. Program S0 L0 S1 L1. L0 has no predicted store. S0's data is written
+in cycle 6 and L0 is selected in the same cycle. S0's address is written in
+cycle 7 (L0 in c1). In cycle 8 S0's resolution search and pre-commit search
+both run while L0 is in c2.
+
+Expected. L0 is flagged, re-executed by an ordering flush and commits S0's
+value.
+
+Seen when a mark left in c2 is resolved only at a later c2. L0 commits the old
+memory value.
+
+T4, full forward from an older searched store
+---------------------------------------------
+
+Stimulus. Program S0 L0 S1 L1, L1 predicted to depend on S0 only. S0 and S1
+are both resolved and searched before L1 is selected, and neither has
+drained. L1 forwards in full from S0 (its FP store) with the filter count of A
+at 2.
+
+Expected. L1 waits on the filter until S1 is acked, re-issues and returns S1's
+value.
+
+Seen when a full forward never waits on the filter. L1 commits S0's value.
+
+T5, load re-issued after an L1 miss
+-----------------------------------
+
+Stimulus. Program S0 L0 S1 L1, L0 with no predicted store. L0 issues, misses
+in the L1 in cycle 7 and waits. S0 completes in cycle 7 and its resolution and
+pre-commit searches run in cycle 8 while L0 is not issued. L0 wakes in cycle 8
+and re-issues before S0 drains.
+
+Expected. L0 hits the filter, waits for S0's ack and returns S0's value.
+
+Seen without the filter wait. L0 commits the old memory value.
+
+T6, load issued between the two searches
+----------------------------------------
+
+Stimulus. Program S0 L0 S1 L1, L1 with no predicted store. S1's address is
+written in cycle 7 and its resolution search runs in cycle 8. L1's address is
+written in cycle 8, L1 issues in cycle 9 and reads memory in cycle 10. S0's
+pre-commit search runs in cycle 11 and S1's in cycle 12, while L1 is in c3.
+
+Expected. S1's pre-commit search flags L1, which is re-executed and returns
+S1's value.
+
+Seen when the pre-commit search does not search. L1 commits the old memory
+value.
+
+T7, drain of the other thread between two loads
+-----------------------------------------------
+
+Stimulus. Thread 0 runs S0 A, L0 A, L1 A with L0's address late. Thread 1
+runs S1 A. S0 drains in cycle 8. L1 reads A (S0's value) in cycle 10, the
+cycle in which thread 1's drain of S1 is accepted. L0 reads A (S1's value) in
+cycle 11.
+
+Expected. L1 is re-executed by the coherence search (no predictor training),
+so the committed values of L0 and L1 are in coherence order.
+
+Seen without the coherence search of drain writes. L0 commits S1's value and
+L1 commits S0's value.
+
+T8, store completing in the row-write cycle
+-------------------------------------------
+
+Stimulus. Program S0 S1 L0 L1 with S1 writing the low half. L0 is predicted to
+depend on S0 and S1. S0's address is written in cycle 3 and its data in
+cycle 4, the D2 cycle of L0.
+
+Expected. L0's row holds only S1's bit, and L0 issues after S1 completes.
+
+Seen when the row write beats the column clear. L0 keeps S0's bit and never
+issues.
+
+Results
+=======
+
+The figures below were measured with ``make -f model/model.mk model`` on one
+machine with 8 cores, with no other job running. The checker uses every core
+for the search and one core for the final liveness pass. Times are wall-clock
+seconds of each run as printed by the target. The whole target, including
+generation and compilation, took 276 s.
+
+==============================  ============  ==========  ======  =============
+Run                             Result        States      Rules   Time
+==============================  ============  ==========  ======  =============
+``l1_messages``                 pass          8,901       66,214  3 s
+``l1_messages_no_sc_exempt``    T1 found      9,947       73,292  5 s
+``ordering_pipe``               pass          990,183     1.94 M  130 s
+``ordering_pipe_two_thread``    pass          555,454     1.17 M  112 s
+==============================  ============  ==========  ======  =============
+
+The limit of each run is 300 s. The two ordering runs leave less than half of
+it free on this machine, and a machine with fewer cores will take longer. If
+the limit is reached, the program list of Section 3.1 is the part to shorten,
+and this section must say so.
