@@ -1,0 +1,369 @@
+// =============================================================================
+// nas_pred_sva.sv : predictor rows, FP, training and hold checks
+// =============================================================================
+
+module nas_pred_sva (
+    clk,
+    rst_n,
+    disp_thread,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
+    alloc_store_tag_d0,
+    alloc_store_count_d0,
+    alloc_hold_ack,
+    sq_valid,
+    sq_thread,
+    sq_tag,
+    sq_completed,
+    lq_train_valid,
+    lq_train_thread,
+    lq_train_pred_idx,
+    lq_train_dist,
+    csr_train_enable,
+    pred_hash_d0,
+    pred_row_wr_d2,
+    pred_row_lq_idx_d2,
+    pred_row_d2,
+    pred_fp_d2,
+    pred_hold_req,
+    pred_train_ready,
+    pred_train_event,
+    pred_train_drop_event,
+    pred_epoch_count,
+    epoch_bump,
+    entry_valid_q,
+    train_read,
+    train_write0,
+    train_write1,
+    train_set_valid,
+    train_idx_q,
+    ram_addr,
+    ram_wdata
+);
+
+`include "nas_params.vh"
+
+  input logic                             clk;
+  input logic                             rst_n;
+  input logic [DISP_SLOTS*TID_W-1:0]      disp_thread;
+  input logic [DISP_SLOTS-1:0]            alloc_lq_wr_d0;
+  input logic [DISP_SLOTS*LQ_IDX_W-1:0]   alloc_lq_idx_d0;
+  input logic [DISP_SLOTS*TAG_W-1:0]      alloc_store_tag_d0;
+  input logic [DISP_SLOTS*DIST_W-1:0]     alloc_store_count_d0;
+  input logic                             alloc_hold_ack;
+  input logic [SQ_ENTRIES-1:0]            sq_valid;
+  input logic [SQ_ENTRIES-1:0]            sq_thread;
+  input logic [SQ_ENTRIES*TAG_W-1:0]      sq_tag;
+  input logic [SQ_ENTRIES-1:0]            sq_completed;
+  input logic                             lq_train_valid;
+  input logic [TID_W-1:0]                 lq_train_thread;
+  input logic [PRED_IDX_W-1:0]            lq_train_pred_idx;
+  input logic [DIST_W-1:0]                lq_train_dist;
+  input logic                             csr_train_enable;
+  input logic [DISP_SLOTS*PRED_IDX_W-1:0] pred_hash_d0;
+  input logic [DISP_SLOTS-1:0]            pred_row_wr_d2;
+  input logic [DISP_SLOTS*LQ_IDX_W-1:0]   pred_row_lq_idx_d2;
+  input logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_row_d2;
+  input logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp_d2;
+  input logic                             pred_hold_req;
+  input logic                             pred_train_ready;
+  input logic                             pred_train_event;
+  input logic                             pred_train_drop_event;
+  input logic [EPOCH_CNT_W-1:0]           pred_epoch_count;
+  input logic                             epoch_bump;
+  input logic [PRED_ENTRIES-1:0]          entry_valid_q;
+  input logic                             train_read;
+  input logic                             train_write0;
+  input logic                             train_write1;
+  input logic                             train_set_valid;
+  input logic [PRED_IDX_W-1:0]            train_idx_q;
+  input logic [DISP_SLOTS*PRED_IDX_W-1:0] ram_addr;
+  input logic [DISP_SLOTS*PRED_WORD_W-1:0] ram_wdata;
+
+  // ===========================================================================
+  // Bounds and helpers
+  // ===========================================================================
+  localparam WORD_THREAD_BIT = VEC_W;
+  localparam HOLD_WAIT_MAX   = 8;
+  localparam WAIT_W          = 4;
+
+  logic [1:0] settle_q;
+  logic       settled1;
+  logic       settled2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= 2'd0;
+    end else if (settle_q != 2'd3) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
+  assign settled1 = (settle_q >= 2'd1);
+  assign settled2 = (settle_q >= 2'd2);
+
+  // ===========================================================================
+  // Shadow of each dispatch lane
+  // ===========================================================================
+  logic [DISP_SLOTS-1:0]            wr_d1;
+  logic [DISP_SLOTS-1:0]            wr_d2;
+  logic [DISP_SLOTS*TID_W-1:0]      thread_d1;
+  logic [DISP_SLOTS*TID_W-1:0]      thread_d2;
+  logic [DISP_SLOTS*TAG_W-1:0]      tail_d1;
+  logic [DISP_SLOTS*TAG_W-1:0]      tail_d2;
+  logic [DISP_SLOTS*DIST_W-1:0]     count_d1;
+  logic [DISP_SLOTS*DIST_W-1:0]     count_d2;
+  logic [DISP_SLOTS*LQ_IDX_W-1:0]   idx_d1;
+  logic [DISP_SLOTS*LQ_IDX_W-1:0]   idx_d2;
+  logic [DISP_SLOTS*PRED_IDX_W-1:0] hash_d1;
+  logic [DISP_SLOTS-1:0]            entry_used_d2;
+
+  always_ff @(posedge clk) begin
+    wr_d1     <= alloc_lq_wr_d0;
+    wr_d2     <= wr_d1;
+    thread_d1 <= disp_thread;
+    thread_d2 <= thread_d1;
+    tail_d1   <= alloc_store_tag_d0;
+    tail_d2   <= tail_d1;
+    count_d1  <= alloc_store_count_d0;
+    count_d2  <= count_d1;
+    idx_d1    <= alloc_lq_idx_d0;
+    idx_d2    <= idx_d1;
+    hash_d1   <= pred_hash_d0;
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      entry_used_d2[s] <= entry_valid_q[hash_d1[s*PRED_IDX_W+:PRED_IDX_W]];
+    end
+  end
+
+  // ===========================================================================
+  // Rows and FP
+  // ===========================================================================
+  genvar slot;
+  genvar entry;
+
+  generate
+    for (slot = 0; slot < DISP_SLOTS; slot = slot + 1) begin : g_slot
+      wire [SQ_ENTRIES-1:0] row;
+      wire [SQ_ENTRIES-1:0] fp;
+      wire [TAG_W-1:0]      tail;
+      wire [TID_W-1:0]      thread;
+      wire [DIST_W-1:0]     count;
+
+      assign row    = pred_row_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
+      assign fp     = pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
+      assign tail   = tail_d2[slot*TAG_W+:TAG_W];
+      assign thread = thread_d2[slot*TID_W+:TID_W];
+      assign count  = count_d2[slot*DIST_W+:DIST_W];
+
+      a_fp_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp));
+
+      a_idle_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !pred_row_wr_d2[slot] |-> (row == '0) && (fp == '0));
+
+      a_row_wr_timing :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          settled2 |-> (pred_row_wr_d2[slot] == wr_d2[slot]));
+
+      a_row_idx :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pred_row_wr_d2[slot] |->
+          (pred_row_lq_idx_d2[slot*LQ_IDX_W+:LQ_IDX_W] == idx_d2[slot*LQ_IDX_W+:LQ_IDX_W]));
+
+      a_invalid_entry_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pred_row_wr_d2[slot] && !entry_used_d2[slot] |-> (row == '0) && (fp == '0));
+
+      for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin : g_entry
+        wire [TAG_W-1:0] entry_tag;
+        wire [TAG_W-1:0] entry_age;
+        wire [TAG_W-1:0] entry_dist;
+        wire             entry_mine;
+
+        assign entry_tag  = sq_tag[entry*TAG_W+:TAG_W];
+        assign entry_age  = entry_tag - tail;
+        assign entry_dist = tail - 1'b1 - entry_tag;
+        assign entry_mine = sq_valid[entry] && (sq_thread[entry] == thread[0]);
+
+        a_fp_target :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fp[entry] |-> entry_mine && (entry_dist < {1'b0, count}));
+
+        a_row_target :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            row[entry] |-> entry_mine && !sq_completed[entry] && entry_age[TAG_W-1] &&
+                           (entry_dist < VEC_W));
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Table port sharing and hold protocol
+  // ===========================================================================
+  wire train_access;
+  assign train_access = train_read || train_write0 || train_write1;
+
+  a_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(train_access && (alloc_lq_wr_d0 != '0)));
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_access |-> alloc_hold_ack && pred_hold_req);
+
+  a_ack_no_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_hold_ack |-> (alloc_lq_wr_d0 == '0));
+
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 && alloc_hold_ack |-> $past(pred_hold_req));
+
+  a_hold_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 && $fell(pred_hold_req) |-> $past(pred_train_event || pred_train_drop_event));
+
+  logic [WAIT_W-1:0] hold_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_wait_q <= '0;
+    end else if (pred_hold_req && !alloc_hold_ack) begin
+      hold_wait_q <= hold_wait_q + 1'b1;
+    end else begin
+      hold_wait_q <= '0;
+    end
+  end
+
+  a_hold_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_wait_q < HOLD_WAIT_MAX);
+
+  // ===========================================================================
+  // Training requests
+  // ===========================================================================
+  wire train_take;
+  wire train_keep;
+  assign train_take = lq_train_valid && pred_train_ready;
+  assign train_keep = train_take && csr_train_enable && (lq_train_dist < VEC_W);
+
+  // A waiting request may be withdrawn or replaced, because a flush cancels
+  // the training of the flushed load, so only the taken fields are used.
+
+  a_req_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_train_valid |-> (lq_train_dist < VEC_W));
+
+  a_disabled_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_take && !csr_train_enable |-> pred_train_drop_event);
+
+  // Every taken request ends in exactly one write or drop event.
+  logic [1:0] pending_q;
+  logic [2:0] pending_next;
+
+  assign pending_next = {1'b0, pending_q} + {2'b0, train_take} -
+                        {2'b0, pred_train_event} - {2'b0, pred_train_drop_event};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 2'd0;
+    end else begin
+      pending_q <= pending_next[1:0];
+    end
+  end
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_next <= 3'd1);
+
+  a_hold_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pred_hold_req |-> (pending_q == 2'd1));
+
+  // request fields seen at the table writes
+  logic [TID_W-1:0]      req_thread_q;
+  logic [PRED_IDX_W-1:0] req_idx_q;
+  logic [DIST_W-1:0]     req_dist_q;
+
+  always_ff @(posedge clk) begin
+    if (train_keep) begin
+      req_thread_q <= lq_train_thread;
+      req_idx_q    <= lq_train_pred_idx;
+      req_dist_q   <= lq_train_dist;
+    end
+  end
+
+  wire [PRED_IDX_W-1:0]  addr0;
+  wire [PRED_IDX_W-1:0]  addr1;
+  wire [PRED_WORD_W-1:0] wdata0;
+  wire [PRED_WORD_W-1:0] wdata1;
+
+  assign addr0  = ram_addr[0+:PRED_IDX_W];
+  assign addr1  = ram_addr[PRED_IDX_W+:PRED_IDX_W];
+  assign wdata0 = ram_wdata[0+:PRED_WORD_W];
+  assign wdata1 = ram_wdata[PRED_WORD_W+:PRED_WORD_W];
+
+  a_train_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_access |-> (train_idx_q == req_idx_q));
+
+  a_write0_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_write0 |-> (addr0 == req_idx_q) && (wdata0[WORD_THREAD_BIT] == req_thread_q[0]) &&
+                       wdata0[req_dist_q]);
+
+  // copy 1 takes exactly the word written to copy 0
+  logic [PRED_WORD_W-1:0] last_word0_q;
+  logic [PRED_IDX_W-1:0]  last_addr0_q;
+
+  always_ff @(posedge clk) begin
+    if (train_write0) begin
+      last_word0_q <= wdata0;
+      last_addr0_q <= addr0;
+    end
+  end
+
+  a_copies_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_write1 |-> (addr1 == last_addr0_q) && (wdata1 == last_word0_q));
+
+  // An entry held by the other thread is never written.
+  logic [PRED_ENTRIES-1:0] shadow_thread_q;
+
+  always_ff @(posedge clk) begin
+    if (train_write0) begin
+      shadow_thread_q[addr0] <= wdata0[WORD_THREAD_BIT];
+    end
+  end
+
+  a_foreign_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_write0 && entry_valid_q[addr0] |-> (shadow_thread_q[addr0] == wdata0[WORD_THREAD_BIT]));
+
+  // A newly valid entry starts from a zero vector.
+  a_fresh_single_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_set_valid && !entry_valid_q[train_idx_q] |-> $onehot(wdata1[VEC_W-1:0]));
+
+  a_set_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_set_valid |-> train_write1);
+
+  // ===========================================================================
+  // Epoch
+  // ===========================================================================
+  a_epoch_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_bump |=> (entry_valid_q == '0));
+
+  a_epoch_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 |-> (pred_epoch_count == $past(pred_epoch_count) + ($past(epoch_bump) ? 1 : 0)));
+
+  a_valid_only_by_training :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 && !$past(train_set_valid) |-> ((entry_valid_q & ~$past(entry_valid_q)) == '0));
+
+endmodule
+
+bind nas_pred nas_pred_sva u_sva (.*);

@@ -1,0 +1,768 @@
+// =============================================================================
+// tb_nas_pred.sv : predictor unit smoke test
+// =============================================================================
+
+module tb_nas_pred;
+
+`include "nas_params.vh"
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int HASH_SALT   = 'h2b5;
+  localparam RANDOM_CYCLES   = 40000;
+  localparam TRAIN_TIMEOUT   = 64;
+  localparam PC_POOL         = 24;
+  localparam SQ_SHARE        = 18;
+
+  localparam WATCHDOG_CYCLES = 200000;
+  int cycles_run = 0;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk;
+  // The bound checker reads the reset in disable iff, which lint takes for a
+  // synchronous use next to the asynchronous one.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  logic [DISP_SLOTS*TID_W-1:0]      disp_thread;
+  logic [DISP_SLOTS*PC_W-1:0]       disp_pc;
+  logic [DISP_SLOTS-1:0]            alloc_lq_wr_d0;
+  logic [DISP_SLOTS*LQ_IDX_W-1:0]   alloc_lq_idx_d0;
+  logic [DISP_SLOTS*TAG_W-1:0]      alloc_store_tag_d0;
+  logic [DISP_SLOTS*DIST_W-1:0]     alloc_store_count_d0;
+  logic                             alloc_hold_ack;
+  logic [SQ_ENTRIES-1:0]            sq_valid;
+  logic [SQ_ENTRIES-1:0]            sq_thread;
+  logic [SQ_ENTRIES*TAG_W-1:0]      sq_tag;
+  logic [SQ_ENTRIES-1:0]            sq_completed;
+  logic                             lq_train_valid;
+  logic [TID_W-1:0]                 lq_train_thread;
+  logic [PRED_IDX_W-1:0]            lq_train_pred_idx;
+  logic [DIST_W-1:0]                lq_train_dist;
+  logic [EPOCH_CNT_W-1:0]           csr_epoch_interval;
+  logic                             csr_epoch_clear;
+  logic                             csr_train_enable;
+  logic [DISP_SLOTS*PRED_IDX_W-1:0] pred_hash_d0;
+  logic [DISP_SLOTS-1:0]            pred_row_wr_d2;
+  logic [DISP_SLOTS*LQ_IDX_W-1:0]   pred_row_lq_idx_d2;
+  logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_row_d2;
+  logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp_d2;
+  logic                             pred_hold_req;
+  logic                             pred_train_ready;
+  logic                             pred_train_event;
+  logic                             pred_train_drop_event;
+  logic [EPOCH_CNT_W-1:0]           pred_epoch_count;
+
+  nas_pred dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .disp_thread          (disp_thread),
+      .disp_pc              (disp_pc),
+      .alloc_lq_wr_d0       (alloc_lq_wr_d0),
+      .alloc_lq_idx_d0      (alloc_lq_idx_d0),
+      .alloc_store_tag_d0   (alloc_store_tag_d0),
+      .alloc_store_count_d0 (alloc_store_count_d0),
+      .alloc_hold_ack       (alloc_hold_ack),
+      .sq_valid             (sq_valid),
+      .sq_thread            (sq_thread),
+      .sq_tag               (sq_tag),
+      .sq_completed         (sq_completed),
+      .lq_train_valid       (lq_train_valid),
+      .lq_train_thread      (lq_train_thread),
+      .lq_train_pred_idx    (lq_train_pred_idx),
+      .lq_train_dist        (lq_train_dist),
+      .csr_epoch_interval   (csr_epoch_interval),
+      .csr_epoch_clear      (csr_epoch_clear),
+      .csr_train_enable     (csr_train_enable),
+      .pred_hash_d0         (pred_hash_d0),
+      .pred_row_wr_d2       (pred_row_wr_d2),
+      .pred_row_lq_idx_d2   (pred_row_lq_idx_d2),
+      .pred_row_d2          (pred_row_d2),
+      .pred_fp_d2           (pred_fp_d2),
+      .pred_hold_req        (pred_hold_req),
+      .pred_train_ready     (pred_train_ready),
+      .pred_train_event     (pred_train_event),
+      .pred_train_drop_event(pred_train_drop_event),
+      .pred_epoch_count     (pred_epoch_count)
+  );
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  // table
+  bit              ref_valid  [PRED_ENTRIES];
+  bit              ref_thread [PRED_ENTRIES];
+  bit [VEC_W-1:0]  ref_vec    [PRED_ENTRIES];
+
+  // epoch
+  int unsigned     ref_timer;
+  int unsigned     ref_epochs;
+
+  // training in flight
+  bit              tr_busy;
+  bit              tr_thread;
+  int              tr_idx;
+  bit [DIST_W-1:0] tr_dist;
+  bit              tr_conflict;
+  bit              tr_bumped;
+  int              tr_age;
+  bit              tr_resolve;
+  int              rs_idx;
+  bit              rs_thread;
+  bit [DIST_W-1:0] rs_dist;
+
+  // dispatch lanes
+  bit              p1_valid  [DISP_SLOTS];
+  int              p1_hash   [DISP_SLOTS];
+  bit              p1_thread [DISP_SLOTS];
+  int              p1_tail   [DISP_SLOTS];
+  int              p1_count  [DISP_SLOTS];
+  int              p1_lq     [DISP_SLOTS];
+  bit              p2_valid  [DISP_SLOTS];
+  bit              p2_thread [DISP_SLOTS];
+  int              p2_tail   [DISP_SLOTS];
+  int              p2_lq     [DISP_SLOTS];
+  bit [VEC_W-1:0]  p2_vec    [DISP_SLOTS];
+  bit              p2_found  [DISP_SLOTS];
+  int              p2_dist   [DISP_SLOTS];
+
+  // store queue: per-thread tag window over physical entries
+  int              st_head    [NAS_THREADS];
+  int              st_tail    [NAS_THREADS];
+  int              st_entry   [NAS_THREADS][128];
+  bit              entry_busy [SQ_ENTRIES];
+
+  // alloc model
+  bit              hold_q;
+  int              ack_wait;
+  int              ack_percent;
+  int              disp_percent;
+  int              clear_percent;
+  int              withdraw_percent;
+  int              withdrawn;
+
+  // bookkeeping
+  int              errors;
+  int              rows_checked;
+  int              rows_nonzero;
+  int              fps_found;
+  int              trains_done;
+  int              drops_seen;
+  int              bumps_mid_train;
+  longint unsigned pc_pool [PC_POOL];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic int hash_of(longint unsigned pc, bit thread);
+    int h;
+    h = int'((pc >> 2) & 64'h3ff) ^ int'((pc >> 12) & 64'h3ff) ^ (int'((pc >> 1) & 64'h1) << 9);
+    if (thread) h = h ^ int'(HASH_SALT);
+    return h;
+  endfunction
+
+  // PC in the first 4 KB that hashes to idx for the thread
+  function automatic longint unsigned pc_for(int idx, bit thread);
+    int low;
+    low = thread ? (idx ^ int'(HASH_SALT)) : idx;
+    return longint'(low) << 2;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR t=%0t %s", $time, what);
+  endtask
+
+  task automatic ref_reset();
+    for (int i = 0; i < PRED_ENTRIES; i++) ref_valid[i] = 0;
+    ref_timer  = 0;
+    ref_epochs = 0;
+    tr_busy    = 0;
+    tr_resolve = 0;
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      p1_valid[s] = 0;
+      p2_valid[s] = 0;
+    end
+    hold_q = 0;
+  endtask
+
+  task automatic sq_reset();
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      st_head[t] = $urandom_range(0, 127);
+      st_tail[t] = st_head[t];
+    end
+    for (int e = 0; e < SQ_ENTRIES; e++) entry_busy[e] = 0;
+    sq_valid     = '0;
+    sq_completed = '0;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      sq_thread[e]               = 1'($urandom);
+      sq_tag[e*TAG_W+:TAG_W]     = 7'($urandom);
+    end
+  endtask
+
+  function automatic bit tag_in_use(bit thread, bit [TAG_W-1:0] tag);
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (sq_valid[e] && sq_thread[e] == thread && sq_tag[e*TAG_W+:TAG_W] == tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic drop_tag(bit thread, bit [TAG_W-1:0] tag);
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (!entry_busy[e] && sq_thread[e] == thread && sq_tag[e*TAG_W+:TAG_W] == tag)
+        sq_valid[e] = 0;
+    end
+  endtask
+
+  // one store allocation, drain and a few completions per call
+  task automatic sq_step();
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      int live;
+      live = (st_tail[t] - st_head[t]) & 127;
+      if (live > 0 && $urandom_range(0, 99) < 30) begin
+        bit [SQ_IDX_W-1:0] e;
+        e = SQ_IDX_W'(st_entry[t][st_head[t]]);
+        entry_busy[e] = 0;
+        sq_valid[e]   = 0;
+        st_head[t]    = (st_head[t] + 1) & 127;
+      end
+      live = (st_tail[t] - st_head[t]) & 127;
+      if (live < SQ_SHARE && $urandom_range(0, 99) < 35) begin
+        bit                found;
+        bit [SQ_IDX_W-1:0] e;
+        found = 0;
+        e     = '0;
+        for (int k = 0; k < SQ_ENTRIES && !found; k++) begin
+          bit [SQ_IDX_W-1:0] c;
+          c = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
+          if (!entry_busy[c]) begin
+            found = 1;
+            e     = c;
+          end
+        end
+        if (found) begin
+          drop_tag(1'(t), TAG_W'(st_tail[t]));
+          entry_busy[e]          = 1;
+          sq_valid[e]            = 1;
+          sq_thread[e]           = 1'(t);
+          sq_tag[e*TAG_W+:TAG_W] = 7'(st_tail[t]);
+          sq_completed[e]        = 0;
+          st_entry[t][st_tail[t]] = int'(e);
+          st_tail[t]             = (st_tail[t] + 1) & 127;
+        end
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      bit [SQ_IDX_W-1:0] e;
+      e = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
+      if (sq_valid[e]) sq_completed[e] = 1'($urandom_range(0, 1));
+    end
+
+    // Free entries now and then show a valid store outside the tag window,
+    // older than the head or younger than the tail, with tags kept unique
+    // per thread as in the SQ.
+    if ($urandom_range(0, 99) < 20) begin
+      bit [SQ_IDX_W-1:0] e;
+      e = SQ_IDX_W'($urandom_range(0, SQ_ENTRIES - 1));
+      if (!entry_busy[e] && sq_valid[e]) begin
+        sq_valid[e] = 0;
+      end else if (!entry_busy[e]) begin
+        bit             t;
+        bit [TAG_W-1:0] tag;
+        t   = 1'($urandom_range(0, 1));
+        tag = TAG_W'(($urandom_range(0, 1) != 0) ? st_tail[t] + $urandom_range(0, 40)
+                                                 : st_head[t] - 1 - $urandom_range(0, 40));
+        if (!tag_in_use(t, tag)) begin
+          sq_valid[e]            = 1;
+          sq_thread[e]           = t;
+          sq_tag[e*TAG_W+:TAG_W] = tag;
+          sq_completed[e]        = 1'($urandom_range(0, 1));
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Per-cycle drive
+  // ===========================================================================
+  bit           want_train;
+  int           table_check_idx = -1;
+  bit           next_train_thread;
+  bit [PRED_IDX_W-1:0] next_train_idx;
+  bit [DIST_W-1:0]     next_train_dist;
+  bit           force_clear;
+  int unsigned  set_interval;
+  bit           set_enable;
+  bit           quiet_dispatch;
+  bit           directed_load  [DISP_SLOTS];
+  longint       directed_pc    [DISP_SLOTS];
+  bit           directed_thread[DISP_SLOTS];
+
+  task automatic drive();
+    bit allow;
+
+    if (table_check_idx >= 0) begin
+      if (!tr_resolve) check_table(table_check_idx);
+    end
+    // resolve a training that overlapped an epoch bump
+    if (tr_resolve) begin
+      tr_resolve = 0;
+      if (dut.entry_valid_q[rs_idx]) begin
+        ref_valid[rs_idx]  = 1;
+        ref_thread[rs_idx] = rs_thread;
+        ref_vec[rs_idx]    = '0;
+        ref_vec[rs_idx][rs_dist] = 1;
+      end else begin
+        ref_valid[rs_idx] = 0;
+      end
+      check_table(rs_idx);
+      // a request taken in the completing cycle saw the unresolved entry
+      if (tr_busy && tr_idx == rs_idx)
+        tr_conflict = ref_valid[tr_idx] && (ref_thread[tr_idx] != tr_thread);
+    end
+    table_check_idx = -1;
+
+    sq_step();
+
+    // hold acknowledge, withheld for at most three cycles in a row
+    alloc_hold_ack = hold_q && (($urandom_range(0, 99) < ack_percent) || ack_wait >= 3);
+    ack_wait       = (hold_q && !alloc_hold_ack) ? ack_wait + 1 : 0;
+    allow          = !hold_q && !quiet_dispatch;
+
+    // dispatch
+    alloc_lq_wr_d0 = '0;
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      bit              thread;
+      longint unsigned pc;
+      bit              load;
+      if (directed_load[s]) begin
+        load   = allow;
+        thread = directed_thread[s];
+        pc     = directed_pc[s];
+        if (allow) directed_load[s] = 0;
+      end else begin
+        load   = allow && ($urandom_range(0, 99) < disp_percent);
+        thread = 1'($urandom);
+        pc     = pc_pool[$urandom_range(0, PC_POOL - 1)];
+        if ($urandom_range(0, 7) == 0) pc = {$urandom, $urandom};
+      end
+      disp_thread[s]                       = thread;
+      disp_pc[s*PC_W+:PC_W]                = pc;
+      alloc_lq_wr_d0[s]                    = load;
+      alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W] = 6'($urandom);
+      alloc_store_tag_d0[s*TAG_W+:TAG_W]   = 7'(st_tail[thread]);
+      alloc_store_count_d0[s*DIST_W+:DIST_W] =
+          6'($urandom_range(0, 3) == 0 ? $urandom_range(0, 36) : ((st_tail[thread] - st_head[thread]) & 127));
+    end
+
+    // training request, held until taken or withdrawn as by a flush
+    if (lq_train_valid && $urandom_range(0, 99) < withdraw_percent) begin
+      lq_train_valid = 0;
+      withdrawn++;
+    end
+    if (!lq_train_valid && want_train) begin
+      lq_train_valid    = 1;
+      lq_train_thread   = next_train_thread;
+      lq_train_pred_idx = next_train_idx;
+      lq_train_dist     = next_train_dist;
+      want_train        = 0;
+    end
+
+    csr_epoch_clear    = force_clear || ($urandom_range(0, 9999) < clear_percent);
+    force_clear        = 0;
+    csr_epoch_interval = set_interval;
+    csr_train_enable   = set_enable;
+  endtask
+
+  // ===========================================================================
+  // Per-cycle check and reference update
+  // ===========================================================================
+  task automatic check();
+    bit bump;
+    bit take;
+
+    // hash
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      int exp_hash;
+      exp_hash = hash_of(disp_pc[s*PC_W+:PC_W], disp_thread[s]);
+      if (pred_hash_d0[s*PRED_IDX_W+:PRED_IDX_W] !== 10'(exp_hash))
+        fail($sformatf("slot %0d hash %h expected %h", s, pred_hash_d0[s*PRED_IDX_W+:PRED_IDX_W], exp_hash));
+    end
+
+    // D2 rows and FP
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      bit [SQ_ENTRIES-1:0] exp_row;
+      bit [SQ_ENTRIES-1:0] exp_fp;
+      exp_row = '0;
+      exp_fp  = '0;
+      if (p2_valid[s]) begin
+        for (int e = 0; e < SQ_ENTRIES; e++) begin
+          int  tag;
+          int  distance;
+          bit  older;
+          bit  mine;
+          tag   = int'(sq_tag[e*TAG_W+:TAG_W]);
+          distance  = (p2_tail[s] - 1 - tag) & 127;
+          older = ((tag - p2_tail[s]) & 127) >= 64;
+          mine  = sq_valid[e] && (sq_thread[e] == p2_thread[s]);
+          exp_row[e] = mine && older && !sq_completed[e] && distance < VEC_W && p2_vec[s][distance];
+          exp_fp[e]  = mine && p2_found[s] && (distance == p2_dist[s]);
+        end
+      end
+      if (pred_row_wr_d2[s] !== p2_valid[s]) fail($sformatf("slot %0d row write %0b", s, pred_row_wr_d2[s]));
+      if (p2_valid[s] && pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W] !== 6'(p2_lq[s]))
+        fail($sformatf("slot %0d row index", s));
+      if (pred_row_d2[s*SQ_ENTRIES+:SQ_ENTRIES] !== exp_row)
+        fail($sformatf("slot %0d row %h expected %h", s, pred_row_d2[s*SQ_ENTRIES+:SQ_ENTRIES], exp_row));
+      if (pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES] !== exp_fp)
+        fail($sformatf("slot %0d fp %h expected %h", s, pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES], exp_fp));
+      if (p2_valid[s]) begin
+        rows_checked++;
+        if (exp_row != 0) rows_nonzero++;
+        if (exp_fp != 0) fps_found++;
+      end
+    end
+
+    // D1 against the reference table, then shift the lanes
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      bit             hit;
+      bit [VEC_W-1:0] vec;
+      p2_valid[s]  = p1_valid[s];
+      p2_thread[s] = p1_thread[s];
+      p2_tail[s]   = p1_tail[s];
+      p2_lq[s]     = p1_lq[s];
+      hit = p1_valid[s] && ref_valid[p1_hash[s]] && (ref_thread[p1_hash[s]] == p1_thread[s]);
+      vec = hit ? ref_vec[p1_hash[s]] : '0;
+      p2_vec[s]   = vec;
+      p2_found[s] = 0;
+      p2_dist[s]  = 0;
+      for (int k = VEC_W - 1; k >= 0; k--) begin
+        if (vec[k] && k < p1_count[s]) begin
+          p2_found[s] = 1;
+          p2_dist[s]  = k;
+        end
+      end
+      p1_valid[s]  = alloc_lq_wr_d0[s];
+      p1_hash[s]   = hash_of(disp_pc[s*PC_W+:PC_W], disp_thread[s]);
+      p1_thread[s] = disp_thread[s];
+      p1_tail[s]   = int'(alloc_store_tag_d0[s*TAG_W+:TAG_W]);
+      p1_count[s]  = int'(alloc_store_count_d0[s*DIST_W+:DIST_W]);
+      p1_lq[s]     = int'(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]);
+    end
+
+    // epoch
+    bump = csr_epoch_clear;
+    if (csr_epoch_interval != 0 && ref_timer + 1 >= csr_epoch_interval) bump = 1;
+    if (pred_epoch_count !== 32'(ref_epochs)) fail($sformatf("epoch count %0d expected %0d", pred_epoch_count, ref_epochs));
+
+    // control outputs are never unknown
+    if ($isunknown({pred_hold_req, pred_train_ready, pred_train_event, pred_train_drop_event}))
+      fail("unknown training control output");
+
+    // training completion
+    take = lq_train_valid && pred_train_ready;
+    if (pred_train_event) begin
+      if (!tr_busy) fail("train write with no request");
+      else begin
+        if (tr_conflict && !tr_bumped) fail($sformatf("entry %0d of the other thread was trained", tr_idx));
+        if (tr_bumped || bump) begin
+          tr_resolve = 1;
+          rs_idx     = tr_idx;
+          rs_thread  = tr_thread;
+          rs_dist    = tr_dist;
+        end else begin
+          if (!(ref_valid[tr_idx] && ref_thread[tr_idx] == tr_thread)) ref_vec[tr_idx] = '0;
+          ref_vec[tr_idx][tr_dist] = 1;
+          ref_thread[tr_idx] = tr_thread;
+          ref_valid[tr_idx]  = 1;
+        end
+        trains_done++;
+        tr_busy = 0;
+        table_check_idx = tr_idx;
+      end
+    end
+    if (pred_train_drop_event && !(take && !csr_train_enable)) begin
+      if (!tr_busy) fail("drop with no request");
+      else if (!tr_conflict) fail($sformatf("training of entry %0d dropped without a conflict", tr_idx));
+      drops_seen++;
+      tr_busy = 0;
+    end
+    if (take && !csr_train_enable && !pred_train_drop_event) fail("disabled training not dropped");
+    if (take && csr_train_enable && tr_busy) fail("request taken while another is in flight");
+    if (tr_busy) begin
+      tr_age++;
+      if (bump) tr_bumped = 1;
+      if (tr_age > TRAIN_TIMEOUT) begin
+        fail("training did not finish");
+        tr_busy = 0;
+      end
+    end
+
+    // training request
+    if (take) begin
+      if (csr_train_enable) begin
+        tr_busy     = 1;
+        tr_thread   = lq_train_thread;
+        tr_idx      = int'(lq_train_pred_idx);
+        tr_dist     = lq_train_dist;
+        tr_conflict = ref_valid[tr_idx] && (ref_thread[tr_idx] != tr_thread);
+        tr_bumped   = bump;
+        tr_age      = 0;
+      end else begin
+        drops_seen++;
+      end
+    end
+
+    // epoch bump applies last, as in the design
+    if (bump) begin
+      if (tr_busy) bumps_mid_train++;
+      for (int i = 0; i < PRED_ENTRIES; i++) ref_valid[i] = 0;
+      ref_epochs++;
+      ref_timer = 0;
+    end else if (csr_epoch_interval != 0) begin
+      ref_timer++;
+    end else begin
+      ref_timer = 0;
+    end
+
+    hold_q = pred_hold_req;
+  endtask
+
+  // ===========================================================================
+  // Cycle loop and reset
+  // ===========================================================================
+  bit take_seen;
+
+  task automatic cycle();
+    cycles_run++;
+    if (cycles_run > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog after %0d cycles", cycles_run);
+      $display("TEST FAILED (watchdog)");
+      $finish;
+    end
+    @(posedge clk);
+    #1;
+    if (take_seen) begin
+      lq_train_valid = 0;
+      take_seen = 0;
+    end
+    drive();
+    #3;
+    take_seen = lq_train_valid && pred_train_ready;
+    check();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 0;
+    lq_train_valid = 0;
+    take_seen = 0;
+    alloc_lq_wr_d0 = '0;
+    alloc_hold_ack = 0;
+    csr_epoch_clear = 0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    ref_reset();
+    rst_n = 1;
+  endtask
+
+  // ===========================================================================
+  // Directed sequences
+  // ===========================================================================
+  task automatic train(bit thread, bit [PRED_IDX_W-1:0] idx, bit [DIST_W-1:0] distance);
+    want_train        = 1;
+    next_train_thread = thread;
+    next_train_idx    = idx;
+    next_train_dist   = distance;
+    cycle();
+    while (lq_train_valid || tr_busy || want_train || pred_hold_req) cycle();
+  endtask
+
+  // one load on slot 0, row checked by the loop two cycles later
+  task automatic load_at(bit thread, int idx);
+    directed_load[0]   = 1;
+    directed_thread[0] = thread;
+    directed_pc[0]     = pc_for(idx, thread);
+    cycle();
+    while (directed_load[0]) cycle();
+    repeat (3) cycle();
+  endtask
+
+  // both copies hold the reference word wherever the valid flop is set
+  task automatic check_table(int idx);
+    bit [PRED_RAM_W-1:0] word0;
+    bit [PRED_RAM_W-1:0] word1;
+    if (dut.entry_valid_q[idx] != ref_valid[idx])
+      fail($sformatf("entry %0d valid flop %0b expected %0b", idx, dut.entry_valid_q[idx], ref_valid[idx]));
+    if (ref_valid[idx]) begin
+      word0 = dut.g_copy[0].u_ram.u_macro.mem[idx];
+      word1 = dut.g_copy[1].u_ram.u_macro.mem[idx];
+      if (word0[PRED_WORD_W-1:0] != {ref_thread[idx], ref_vec[idx]} ||
+          word1[PRED_WORD_W-1:0] != {ref_thread[idx], ref_vec[idx]})
+        fail($sformatf("entry %0d words %h %h expected %0b/%h", idx, word0, word1, ref_thread[idx],
+                       ref_vec[idx]));
+    end
+  endtask
+
+  task automatic expect_entry(int idx, bit valid, bit thread, bit [VEC_W-1:0] vec, string what);
+    if (ref_valid[idx] != valid || (valid && (ref_thread[idx] != thread || ref_vec[idx] != vec)))
+      fail($sformatf("%s: reference entry %0d is %0b/%0b/%h", what, idx, ref_valid[idx],
+                     ref_thread[idx], ref_vec[idx]));
+  endtask
+
+  int drops_before;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+
+    for (int i = 0; i < PC_POOL; i++) pc_pool[i] = {32'h0, $urandom} & 64'h0000_0000_003f_fffe;
+
+    disp_thread = '0;
+    disp_pc = '0;
+    alloc_lq_idx_d0 = '0;
+    alloc_store_tag_d0 = '0;
+    alloc_store_count_d0 = '0;
+    lq_train_thread = 0;
+    lq_train_pred_idx = '0;
+    lq_train_dist = '0;
+    csr_epoch_interval = '0;
+    csr_train_enable = 1;
+    set_interval = 0;
+    set_enable = 1;
+    want_train = 0;
+    force_clear = 0;
+    quiet_dispatch = 0;
+    for (int s = 0; s < DISP_SLOTS; s++) directed_load[s] = 0;
+    ack_percent = 100;
+    disp_percent = 0;
+    clear_percent = 0;
+    withdraw_percent = 0;
+    withdrawn = 0;
+    sq_reset();
+    apply_reset(4);
+
+    // -------------------------------------------------------------------------
+    // Cold table reads nothing, whatever the SRAM holds
+    // -------------------------------------------------------------------------
+    disp_percent = 60;
+    repeat (200) cycle();
+    if (rows_nonzero != 0) fail("rows from a cold table");
+    disp_percent = 0;
+
+    // -------------------------------------------------------------------------
+    // Train, merge, other-thread drop
+    // -------------------------------------------------------------------------
+    train(0, 100, 3);
+    expect_entry(100, 1, 0, 36'h8, "first training");
+    train(0, 100, 0);
+    expect_entry(100, 1, 0, 36'h9, "merged training");
+    drops_before = drops_seen;
+    train(1, 100, 5);
+    if (drops_seen != drops_before + 1) fail("other-thread training not dropped");
+    expect_entry(100, 1, 0, 36'h9, "entry kept after drop");
+    load_at(0, 100);
+    load_at(1, 100);
+
+    // -------------------------------------------------------------------------
+    // Epoch bump, then the other thread trains the same index from zero
+    // -------------------------------------------------------------------------
+    force_clear = 1;
+    cycle();
+    repeat (2) cycle();
+    train(1, 100, 7);
+    expect_entry(100, 1, 1, 36'h80, "training after epoch bump");
+    load_at(1, 100);
+    load_at(0, 100);
+
+    // -------------------------------------------------------------------------
+    // Training disabled
+    // -------------------------------------------------------------------------
+    set_enable = 0;
+    drops_before = drops_seen;
+    train(1, 101, 2);
+    if (drops_seen != drops_before + 1) fail("disabled training not dropped");
+    expect_entry(101, 0, 0, '0, "disabled training");
+    set_enable = 1;
+
+    // -------------------------------------------------------------------------
+    // Epoch bump at every offset of a training
+    // -------------------------------------------------------------------------
+    for (int offset = 0; offset < 8; offset++) begin
+      train(0, PRED_IDX_W'(200 + offset), 1);
+      train(0, PRED_IDX_W'(200 + offset), 4);
+      want_train        = 1;
+      next_train_thread = 0;
+      next_train_idx    = PRED_IDX_W'(200 + offset);
+      next_train_dist   = DIST_W'(6);
+      repeat (offset) cycle();
+      force_clear = 1;
+      cycle();
+      while (lq_train_valid || tr_busy || want_train || pred_hold_req) cycle();
+      cycle();
+      check_table(200 + offset);
+      if (ref_valid[200 + offset] && ref_vec[200 + offset] != 36'h40)
+        fail($sformatf("stale bits after bump at offset %0d", offset));
+      load_at(0, 200 + offset);
+    end
+
+    // -------------------------------------------------------------------------
+    // Random traffic
+    // -------------------------------------------------------------------------
+    disp_percent = 45;
+    for (int phase = 0; phase < 8; phase++) begin
+      ack_percent        = (phase % 2 == 0) ? 100 : 60;
+      clear_percent      = (phase == 3) ? 50 : 2;
+      set_interval       = (phase == 5) ? 700 : ((phase == 6) ? 3 : 0);
+      set_enable         = (phase != 4);
+      withdraw_percent   = (phase == 7) ? 20 : 0;
+      for (int n = 0; n < RANDOM_CYCLES / 8; n++) begin
+        if (!want_train && !lq_train_valid && $urandom_range(0, 99) < 8) begin
+          bit [$clog2(PC_POOL)-1:0] p;
+          p = $clog2(PC_POOL)'($urandom_range(0, PC_POOL - 1));
+          want_train        = 1;
+          next_train_thread = 1'($urandom);
+          next_train_idx    = PRED_IDX_W'(hash_of(pc_pool[p], next_train_thread));
+          if ($urandom_range(0, 3) == 0) next_train_thread = !next_train_thread;
+          next_train_dist   = DIST_W'($urandom_range(0, 3) == 0 ? $urandom_range(0, VEC_W - 1)
+                                                               : $urandom_range(0, 6));
+        end
+        cycle();
+      end
+      if (phase == 2) begin
+        // reset in mid-traffic, the SRAM keeps its words
+        apply_reset(3);
+        want_train = 0;
+        sq_reset();
+      end
+    end
+    set_interval = 0;
+    withdraw_percent = 0;
+    disp_percent = 0;
+    want_train = 0;
+    repeat (TRAIN_TIMEOUT) cycle();
+
+    $display("rows %0d (non-zero %0d, FP %0d), trainings %0d, drops %0d, bumps in flight %0d, withdrawn %0d, epochs %0d",
+             rows_checked, rows_nonzero, fps_found, trains_done, drops_seen, bumps_mid_train,
+             withdrawn, pred_epoch_count);
+    if (rows_nonzero < 100 || fps_found < 100 || trains_done < 100 || bumps_mid_train < 5 || withdrawn < 10)
+      fail("random traffic too thin");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
