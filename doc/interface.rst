@@ -482,12 +482,15 @@ All registers are 64 bits wide. Counters count from reset, wrap at
 ======  ====================  ======  =======================================
 Offset  Name                  Access  Meaning
 ======  ====================  ======  =======================================
-0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1). Bit 1
-                                      clear-now: writing 1 clears the
-                                      predictor, reads 0.
-0x08    ``EPOCH_INTERVAL``    RW      Cycles between predictor clears, 0
-                                      never (reset 0)
-0x10    ``EPOCH_COUNT``       RO      Predictor clears since reset
+0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1), set
+                                      by every write. Bit 1 clear-now:
+                                      writing 1 clears the predictor, reads
+                                      0.
+0x08    ``EPOCH_INTERVAL``    RW      Bits 31 to 0: cycles between
+                                      predictor clears, 0 never (reset 0).
+                                      Any clear restarts the interval.
+0x10    ``EPOCH_COUNT``       RO      Bits 31 to 0: predictor clears since
+                                      reset
 0x18    ``CNT_FORWARD``       RO      Loads that forwarded from a store
 0x20    ``CNT_ORD_FLUSH``     RO      Ordering-flush transfers
 0x28    ``CNT_COH_REPLAY``    RO      Coherence re-executions
@@ -497,7 +500,8 @@ Offset  Name                  Access  Meaning
 0x48    ``CNT_TRAIN_DROP``    RO      Trainings dropped
 ======  ====================  ======  =======================================
 
-Other offsets read as zero and ignore writes. The C header
+Other offsets read as zero and ignore writes. A counter read shows the
+events up to two cycles before the cycle in which the request is accepted. The C header
 ``include/nas_lsu_regs.h`` gives the same map.
 
 7. Not implemented in this release

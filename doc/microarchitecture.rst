@@ -222,7 +222,8 @@ Signal                        Meaning
                               marks included: any violation it found is
                               already on ``ordf_valid``
 ``lq_train_*``                Training request (thread, predictor index,
-                              distance), held until ``pred_train_ready``
+                              distance below 36), held until
+                              ``pred_train_ready`` or withdrawn by a flush
 ============================  ===============================================
 
 4.5 nas_ldpipe
@@ -335,3 +336,13 @@ S+3, a flag through a recheck mark in S+4, and ``lq_psearch_done`` is raised
 in S+4 for every pre-commit search. The coherence search registers the
 invalidation or drain, compares in the next cycle, and its request is visible
 three cycles after the event.
+
+7. Predictor details
+====================
+
+The index is ``PC[11:2] ^ PC[21:12] ^ (PC[1] << 9)``, further XORed with
+``0x2B5`` for thread 1. The table word is ``{thread, vector[35:0]}``. A
+training takes four dispatch cycles: the hold request, the read of copy 0,
+the write of copy 0 and the write of copy 1, after which the valid flop is
+set. An epoch bump before the keep-or-drop decision of a training leaves a
+single-bit word, and a bump after it leaves the entry invalid.
