@@ -1,0 +1,545 @@
+// =============================================================================
+// nas_tb_l1.svh : L1 data cache model and drain checks
+// =============================================================================
+
+  class nas_dr_resp;
+    longint   at;
+    bit [1:0] status;
+    bit [3:0] mshr;
+    int       thread;
+    int       idx;
+    int       refusal;
+    nas_inst  store;
+  endclass
+
+  class nas_l1;
+    virtual nas_lsu_if vif;
+    nas_knobs          knobs;
+    nas_stats          stats;
+
+    // memory image
+    bit [7:0]          mem[bit [55:0]];
+    int                mem_stamp[bit [55:0]];
+    bit                remote[bit [55:0]];
+    int                next_stamp;
+
+    // lines
+    bit                present[bit [49:0]];
+    bit [49:0]         recent[$];
+    bit [49:0]         force_inv[$];
+
+    // MSHRs and fills
+    bit                mshr_busy[MSHRS];
+    bit [49:0]         mshr_line[MSHRS];
+    longint            mshr_fill[MSHRS];
+    int                fill_at[longint];
+
+    // load ports
+    nas_l1_req         ld_pend[PIPES][$];
+    nas_l1_req         ld_hist[PIPES][$];
+    bit [1:0]          force_ld[$];
+    bit                prev_sel[PIPES];
+
+    // drain
+    nas_inst           cs[THREADS][$];
+    int                send_ptr[THREADS];
+    bit                refused[THREADS];
+    int                refused_idx[THREADS];
+    bit                refused_miss[THREADS];
+    int                refused_mshr[THREADS];
+    longint            refused_resp[THREADS];
+    longint            refused_fill[THREADS];
+    longint            last_refusal[THREADS];
+    int                refusal_id[THREADS];
+    int                starve[THREADS];
+    nas_dr_resp        dr_pend[$];
+    bit [1:0]          force_dr[$];
+    int                force_dr_ready;
+
+    // drain request held from the previous cycle
+    bit                prev_valid;
+    bit                prev_ready;
+    bit                prev_thread;
+    bit [55:0]         prev_addr;
+    bit [63:0]         prev_data;
+    bit [7:0]          prev_mask;
+    bit [1:0]          prev_kind;
+    longint            hold_start;
+
+    // pins driven this cycle
+    bit                drv_fill;
+    int                drv_fill_mshr;
+    bit                drv_inv;
+    bit [49:0]         drv_inv_line;
+    bit                drv_dr_ready;
+    nas_dr_resp        drv_dr_resp;
+    longint            last_ack;
+
+    function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s);
+      vif        = v;
+      knobs      = k;
+      stats      = s;
+      next_stamp = 1;
+      force_dr_ready = -1;
+      reset_port_state();
+    endfunction
+
+    // The L1 forgets its MSHRs, drain state and answers in flight together
+    // with the block, so that a refused store lost in reset does not block
+    // the thread's later drains.
+    function void reset_port_state();
+      for (int p = 0; p < PIPES; p++) begin
+        ld_pend[p].delete();
+        ld_hist[p].delete();
+        prev_sel[p] = 1'b0;
+      end
+      for (int m = 0; m < MSHRS; m++) mshr_busy[m] = 1'b0;
+      fill_at.delete();
+      for (int t = 0; t < THREADS; t++) begin
+        cs[t].delete();
+        send_ptr[t]     = 0;
+        refused[t]      = 1'b0;
+        refused_resp[t] = NEVER;
+        refused_fill[t] = NEVER;
+        last_refusal[t] = -1;
+        starve[t]       = 0;
+      end
+      dr_pend.delete();
+      prev_valid = 1'b0;
+      drv_fill   = 1'b0;
+      drv_inv    = 1'b0;
+      drv_dr_resp = null;
+    endfunction
+
+    // =========================================================================
+    // Memory image
+    // =========================================================================
+    function bit [7:0] read_byte(bit [55:0] a);
+      return mem.exists(a) ? mem[a] : init_byte(a);
+    endfunction
+
+    function int stamp_of(bit [55:0] a);
+      return mem_stamp.exists(a) ? mem_stamp[a] : 0;
+    endfunction
+
+    function bit line_present(bit [49:0] line);
+      if (!present.exists(line)) begin
+        present[line] = pct(knobs.pct_present);
+        recent.push_back(line);
+        if (recent.size() > 48) void'(recent.pop_front());
+      end
+      return present[line];
+    endfunction
+
+    function void touch(bit [49:0] line);
+      void'(line_present(line));
+      foreach (recent[i]) if (recent[i] == line) return;
+      recent.push_back(line);
+      if (recent.size() > 48) void'(recent.pop_front());
+    endfunction
+
+    // =========================================================================
+    // MSHRs
+    // =========================================================================
+    function int mshr_for(bit [49:0] line, longint resp_at);
+      int start;
+      for (int m = 0; m < MSHRS; m++)
+        if (mshr_busy[m] && mshr_line[m] == line && mshr_fill[m] >= resp_at) return m;
+      start = $urandom_range(MSHRS - 1, 0);
+      for (int i = 0; i < MSHRS; i++) begin
+        int     m;
+        longint at;
+        m = (start + i) % MSHRS;
+        if (mshr_busy[m]) continue;
+        at = resp_at + longint'(draw(0, knobs.fill_delay_max));
+        while (fill_at.exists(at)) at++;
+        mshr_busy[m] = 1'b1;
+        mshr_line[m] = line;
+        mshr_fill[m] = at;
+        fill_at[at]  = m;
+        if (at == resp_at) stats.bump("l1_fill_with_miss");
+        return m;
+      end
+      return -1;
+    endfunction
+
+    // =========================================================================
+    // Drive
+    // =========================================================================
+    function void drive();
+      vif.l1ld_resp_valid  = '0;
+      vif.l1ld_resp_status = '0;
+      vif.l1ld_resp_data   = '0;
+      vif.l1ld_resp_mshr   = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        vif.l1ld_resp_data[64*p+:64] = rand64();
+        vif.l1ld_resp_mshr[4*p+:4]   = 4'($urandom());
+        if (ld_pend[p].size() != 0 && ld_pend[p][0].at + 2 == cycle) begin
+          nas_l1_req r;
+          r = ld_pend[p].pop_front();
+          vif.l1ld_resp_valid[p]        = 1'b1;
+          vif.l1ld_resp_status[2*p+:2]  = r.status;
+          if (r.status == ST_HIT) vif.l1ld_resp_data[64*p+:64] = r.data;
+          if (r.status == ST_MISS) vif.l1ld_resp_mshr[4*p+:4] = r.mshr;
+        end
+      end
+
+      drv_fill = fill_at.exists(cycle);
+      vif.l1fill_valid = drv_fill;
+      vif.l1fill_mshr  = 4'($urandom());
+      if (drv_fill) begin
+        drv_fill_mshr    = fill_at[cycle];
+        vif.l1fill_mshr  = 4'(drv_fill_mshr);
+        fill_at.delete(cycle);
+      end
+
+      drv_dr_resp = null;
+      vif.l1dr_resp_valid  = 1'b0;
+      vif.l1dr_resp_status = 2'($urandom());
+      vif.l1dr_resp_mshr   = 4'($urandom());
+      if (dr_pend.size() != 0 && dr_pend[0].at == cycle) begin
+        drv_dr_resp          = dr_pend.pop_front();
+        vif.l1dr_resp_valid  = 1'b1;
+        vif.l1dr_resp_status = drv_dr_resp.status;
+        vif.l1dr_resp_mshr   = drv_dr_resp.status == ST_MISS ? drv_dr_resp.mshr : 4'h0;
+      end
+
+      if (force_dr_ready >= 0) drv_dr_ready = force_dr_ready[0];
+      else drv_dr_ready = pct(knobs.pct_dr_ready);
+      vif.l1dr_req_ready = drv_dr_ready;
+
+      drv_inv = 1'b0;
+      if (force_inv.size() != 0) begin
+        drv_inv      = 1'b1;
+        drv_inv_line = force_inv.pop_front();
+      end else if (permille(knobs.permille_inv) && recent.size() != 0) begin
+        drv_inv = 1'b1;
+        if (vif.l1dr_req_valid === 1'b1 && pct(knobs.pct_inv_drain))
+          drv_inv_line = vif.l1dr_req_addr[55:6];
+        else drv_inv_line = recent[$urandom_range(recent.size() - 1, 0)];
+      end
+      vif.l1inv_valid = drv_inv;
+      vif.l1inv_line  = drv_inv ? drv_inv_line : 50'($urandom());
+    endfunction
+
+    // =========================================================================
+    // Load requests, answered as of the start of the cycle
+    // =========================================================================
+    function void sample_loads();
+      nas_l1_req req[PIPES];
+      bit [1:0]  sel;
+      sel = vif.obs_sel;
+      for (int p = 0; p < PIPES; p++) begin
+        req[p] = null;
+        if (vif.l1ld_req_valid[p] !== 1'b1) continue;
+        req[p]        = new();
+        req[p].at     = cycle;
+        req[p].pipe   = p;
+        req[p].thread = vif.l1ld_req_thread[p];
+        req[p].word   = vif.l1ld_req_addr[56*p+:56];
+        if (vif.l1ld_req_lock[p] !== 1'b0) fail($sformatf("l1ld_req_lock[%0d] is set", p));
+        if (req[p].word[2:0] != 3'd0)
+          fail($sformatf("l1ld_req_addr[%0d] %h has bits 2 to 0 set", p, req[p].word));
+        if (!prev_sel[p])
+          fail($sformatf("L1 request on pipe %0d without a select on that pipe in the previous cycle", p));
+        if (force_ld.size() != 0) req[p].status = force_ld.pop_front();
+        else if (!line_present(req[p].word[55:6])) req[p].status = ST_MISS;
+        else if (pct(knobs.pct_ld_replay)) req[p].status = ST_REPLAY;
+        else req[p].status = ST_HIT;
+        touch(req[p].word[55:6]);
+      end
+
+      if (req[0] != null && req[1] != null && req[0].word[5:3] == req[1].word[5:3]) begin
+        int p;
+        stats.bump("l1_bank_conflict");
+        if (pct(knobs.pct_bank_replay)) begin
+          p = $urandom_range(1, 0);
+          if (req[p].status == ST_HIT) begin
+            req[p].status = ST_REPLAY;
+            stats.bump("l1_bank_replay");
+          end
+        end
+      end
+
+      for (int p = 0; p < PIPES; p++) begin
+        if (req[p] == null) continue;
+        if (req[p].status == ST_MISS) begin
+          int m;
+          m = mshr_for(req[p].word[55:6], cycle + 2);
+          if (m < 0) req[p].status = ST_REPLAY;
+          else req[p].mshr = 4'(m);
+        end
+        if (req[p].status == ST_HIT) begin
+          for (int k = 0; k < 8; k++) begin
+            req[p].data[8*k+:8] = read_byte(req[p].word + 56'(k));
+            req[p].stamp[k]     = stamp_of(req[p].word + 56'(k));
+          end
+        end
+        case (req[p].status)
+          ST_HIT:  stats.bump("l1_load_hit");
+          ST_MISS: stats.bump("l1_load_miss");
+          default: stats.bump("l1_load_replay");
+        endcase
+        ld_pend[p].push_back(req[p]);
+        ld_hist[p].push_back(req[p]);
+        if (ld_hist[p].size() > 24) void'(ld_hist[p].pop_front());
+      end
+      for (int p = 0; p < PIPES; p++) prev_sel[p] = sel[p];
+    endfunction
+
+    // Most recent unmatched request of a writeback, at least three cycles old.
+    function nas_l1_req match_request(int pipe, bit thread, bit [55:0] word);
+      for (int i = ld_hist[pipe].size() - 1; i >= 0; i--) begin
+        nas_l1_req r;
+        r = ld_hist[pipe][i];
+        if (r.at > cycle - 3 || r.matched) continue;
+        if (r.thread == thread && r.word == word) begin
+          r.matched = 1'b1;
+          return r;
+        end
+      end
+      return null;
+    endfunction
+
+    // =========================================================================
+    // Invalidation and the second core's writes
+    // =========================================================================
+    function void sample_inval();
+      bit [55:0] a;
+      int        n;
+      if (!drv_inv) return;
+      stats.bump("l1_invalidate");
+      present[drv_inv_line] = 1'b0;
+      if (pct(knobs.pct_remote)) begin
+        n = draw(1, 8);
+        for (int i = 0; i < n; i++) begin
+          a         = {drv_inv_line, 6'($urandom())};
+          mem[a]    = 8'($urandom());
+          mem_stamp[a] = next_stamp;
+          remote[a] = 1'b1;
+        end
+        next_stamp++;
+        stats.bump("l1_remote_write");
+      end
+    endfunction
+
+    // =========================================================================
+    // Fill
+    // =========================================================================
+    function void sample_fill();
+      int m;
+      if (!drv_fill) return;
+      m = drv_fill_mshr;
+      stats.bump("l1_fill");
+      mshr_busy[m] = 1'b0;
+      present[mshr_line[m]] = 1'b1;
+      for (int t = 0; t < THREADS; t++)
+        if (refused[t] && refused_miss[t] && refused_mshr[t] == m && refused_fill[t] == NEVER)
+          refused_fill[t] = cycle;
+    endfunction
+
+    // =========================================================================
+    // Drain
+    // =========================================================================
+    function void store_committed(nas_inst s);
+      cs[s.op.thread].push_back(s);
+    endfunction
+
+    function bit payload_matches(nas_inst s, bit [55:0] a, bit [63:0] d, bit [7:0] m);
+      bit [7:0] exp_mask;
+      bit [2:0] off;
+      off      = s.op.addr[2:0];
+      exp_mask = 8'(((1 << s.op.bytes()) - 1) << off);
+      if (a != {s.op.addr[55:3], 3'b000} || m != exp_mask) return 1'b0;
+      for (int k = 0; k < s.op.bytes(); k++)
+        if (d[8*(int'(off)+k)+:8] != s.op.data[8*k+:8]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit eligible(int u);
+      if (refused[u]) begin
+        if (refused_resp[u] == NEVER) return 1'b0;
+        if (refused_miss[u]) return refused_fill[u] != NEVER && cycle >= refused_fill[u] + 6;
+        return cycle >= refused_resp[u] + 6;
+      end
+      return send_ptr[u] < cs[u].size() && cs[u][send_ptr[u]].commit_cycle + 6 <= cycle;
+    endfunction
+
+    function void sample_drain();
+      bit        v;
+      bit        t;
+      bit [55:0] a;
+      bit [63:0] d;
+      bit [7:0]  m;
+      bit [1:0]  kind;
+      bit        held;
+      v    = vif.l1dr_req_valid === 1'b1;
+      t    = vif.l1dr_req_thread;
+      a    = vif.l1dr_req_addr;
+      d    = vif.l1dr_req_data;
+      m    = vif.l1dr_req_mask;
+      kind = vif.l1dr_req_kind;
+
+      // valid/ready stability, unless a refusal of the thread came meanwhile
+      held = 1'b0;
+      if (prev_valid && !prev_ready) begin
+        bit rewound;
+        rewound = last_refusal[prev_thread] >= hold_start && last_refusal[prev_thread] < cycle;
+        if (!rewound) begin
+          held = 1'b1;
+          if (!v) fail("l1dr_req_valid dropped before the request was accepted");
+          else if (t != prev_thread || a != prev_addr || d != prev_data || m != prev_mask ||
+                   kind != prev_kind)
+            fail($sformatf("drain request changed while held: %0d %h %h %h -> %0d %h %h %h",
+                           prev_thread, prev_addr, prev_data, prev_mask, t, a, d, m));
+        end
+      end
+      if (v && !held) hold_start = cycle;
+      prev_valid  = v;
+      prev_ready  = drv_dr_ready;
+      prev_thread = t;
+      prev_addr   = a;
+      prev_data   = d;
+      prev_mask   = m;
+      prev_kind   = kind;
+      if (!v) return;
+      if (kind != 2'd0) fail($sformatf("l1dr_req_kind is %0d", kind));
+      if (a[2:0] != 3'd0) fail($sformatf("l1dr_req_addr %h has bits 2 to 0 set", a));
+      if (!drv_dr_ready) return;
+      accept_drain(int'(t), a, d, m);
+    endfunction
+
+    function void accept_drain(int t, bit [55:0] a, bit [63:0] d, bit [7:0] m);
+      nas_dr_resp r;
+      nas_inst    s;
+      int         k;
+      log($sformatf("drain accepted thread %0d %h %h %h refused %b", t, a, d, m, refused[t]));
+      r        = new();
+      r.at     = cycle + 2;
+      r.thread = t;
+      stats.bump("l1_drain_accept");
+      touch(a[55:6]);
+
+      // turns between the threads
+      for (int u = 0; u < THREADS; u++) begin
+        if (u == t) continue;
+        if (eligible(u)) starve[u]++;
+        else starve[u] = 0;
+        if (starve[u] > 2)
+          fail($sformatf("thread %0d has waited %0d drains of thread %0d without a turn",
+                         u, starve[u], t));
+      end
+      starve[t] = 0;
+
+      if (refused[t]) begin
+        s = cs[t][refused_idx[t]];
+        if (!payload_matches(s, a, d, m)) begin
+          k = -1;
+          for (int i = refused_idx[t] + 1; i < cs[t].size(); i++)
+            if (payload_matches(cs[t][i], a, d, m)) begin
+              k = i;
+              break;
+            end
+          if (k < 0) begin
+            fail($sformatf("drain of thread %0d (%h %h %h) matches no committed store", t, a, d,
+                           m));
+            return;
+          end
+          if (refused_resp[t] != NEVER && cycle >= refused_resp[t] + 2)
+            fail($sformatf("thread %0d drained a later store instead of resending %s", t,
+                           s.describe()));
+          r.status = ST_RETRY;
+          r.idx    = k;
+          r.store  = cs[t][k];
+          dr_pend.push_back(r);
+          stats.bump("l1_drain_retry_refused");
+          return;
+        end
+        if (refused_miss[t] && (refused_fill[t] == NEVER || refused_fill[t] > cycle))
+          fail($sformatf("thread %0d resent %s before the fill of MSHR %0d", t, s.describe(),
+                         refused_mshr[t]));
+        refused[t] = 1'b0;
+        stats.bump("l1_drain_resend");
+      end else begin
+        if (send_ptr[t] >= cs[t].size()) begin
+          fail($sformatf("drain of thread %0d (%h %h %h) with no committed store left", t, a, d,
+                         m));
+          return;
+        end
+        s = cs[t][send_ptr[t]];
+        if (!payload_matches(s, a, d, m)) begin
+          fail($sformatf("drain of thread %0d out of order: expected %s data %h, got %h %h %h",
+                         t, s.describe(), s.op.data, a, d, m));
+          return;
+        end
+      end
+
+      if (!s.drain_seen) begin
+        s.drain_seen        = 1'b1;
+        s.first_drain_cycle = cycle;
+      end
+      r.idx   = send_ptr[t];
+      r.store = s;
+      if (drv_inv && drv_inv_line == a[55:6]) stats.bump("l1_drain_inv_same_cycle");
+      if (force_dr.size() != 0) r.status = force_dr.pop_front();
+      else if (!line_present(a[55:6])) r.status = ST_MISS;
+      else if (pct(knobs.pct_dr_retry)) r.status = ST_RETRY;
+      else r.status = ST_ACK;
+      if (r.status == ST_MISS) begin
+        int mm;
+        mm = mshr_for(a[55:6], cycle + 2);
+        if (mm < 0) r.status = ST_RETRY;
+        else r.mshr = 4'(mm);
+      end
+
+      if (r.status == ST_ACK) begin
+        for (int i = 0; i < s.op.bytes(); i++) begin
+          bit [55:0] b;
+          b            = s.op.addr[55:0] + 56'(i);
+          mem[b]       = s.op.data[8*i+:8];
+          mem_stamp[b] = next_stamp;
+          if (remote.exists(b)) remote.delete(b);
+        end
+        s.write_stamp = next_stamp;
+        s.wrote       = 1'b1;
+        next_stamp++;
+        send_ptr[t]++;
+        stats.bump("l1_drain_ack");
+      end else begin
+        refused[t]      = 1'b1;
+        refused_idx[t]  = send_ptr[t];
+        refused_miss[t] = r.status == ST_MISS;
+        refused_mshr[t] = int'(r.mshr);
+        refused_resp[t] = NEVER;
+        refused_fill[t] = NEVER;
+        refusal_id[t]++;
+        r.refusal       = refusal_id[t];
+        stats.bump(r.status == ST_MISS ? "l1_drain_miss" : "l1_drain_retry");
+      end
+      dr_pend.push_back(r);
+      log($sformatf("drain answer %0d for %s", r.status, s.describe()));
+    endfunction
+
+    function void sample_drain_resp();
+      nas_dr_resp r;
+      r = drv_dr_resp;
+      if (r == null) return;
+      if (r.status == ST_ACK) begin
+        r.store.acked     = 1'b1;
+        r.store.ack_cycle = cycle;
+        last_ack          = cycle;
+      end else begin
+        last_refusal[r.thread] = cycle;
+        if (refused[r.thread] && r.refusal == refusal_id[r.thread] && r.refusal != 0)
+          refused_resp[r.thread] = cycle;
+      end
+    endfunction
+
+    function bit drained(int t);
+      return send_ptr[t] == cs[t].size() && !refused[t];
+    endfunction
+
+    function bit idle();
+      return dr_pend.size() == 0 && ld_pend[0].size() == 0 && ld_pend[1].size() == 0;
+    endfunction
+  endclass

@@ -1,0 +1,14 @@
+// =============================================================================
+// nas_tb_pkg.sv : testbench models, reference model and tests
+// =============================================================================
+
+package nas_tb_pkg;
+
+  `include "nas_tb_base.svh"
+  `include "nas_tb_l1.svh"
+  `include "nas_tb_ref.svh"
+  `include "nas_tb_rob.svh"
+  `include "nas_tb_regs.svh"
+  `include "nas_tb_env.svh"
+
+endpackage

@@ -1,0 +1,911 @@
+// =============================================================================
+// nas_tb_rob.svh : dispatch, operand and ROB model with port checks
+// =============================================================================
+
+  class nas_rob;
+    virtual nas_lsu_if vif;
+    nas_knobs          knobs;
+    nas_stats          stats;
+    nas_l1             l1;
+    nas_ref            rf;
+
+    // programs
+    nas_op             prog[THREADS][$];
+    int                disp_ptr[THREADS];
+    bit [7:0]          last_tag[THREADS];
+    int                disp_limit[THREADS];
+    bit                withhold[THREADS];
+    bit                spread_stale;
+    bit                first_slot_thread0;
+    bit                hold_commit[THREADS];
+    bit                truncate_on_flush[THREADS];
+
+    // live ops in program order
+    nas_inst           rob[THREADS][$];
+    nas_inst           live[THREADS][256];
+    int                serial;
+
+    // queue entries
+    nas_inst           lq_owner[LQ_ENTRIES];
+    nas_inst           sq_owner[SQ_ENTRIES];
+    nas_inst           lq_hist[LQ_ENTRIES][$];
+    nas_inst           sq_hist[SQ_ENTRIES][$];
+
+    // dispatch
+    nas_op             drv_op[SLOTS];
+    nas_inst           acc_prev[SLOTS];
+
+    // operand deliveries
+    nas_inst           ld_wait[$];
+    nas_inst           st_wait[$];
+    nas_inst           sd_wait[$];
+
+    // ROB port driven this cycle
+    bit                drv_flush;
+    int                drv_flush_thread;
+    bit [7:0]          drv_flush_tag;
+    string             drv_flush_kind;
+    nas_inst           drv_flush_trap;
+    bit [1:0]          drv_ordf_ready;
+    longint            answer_delay[THREADS];
+    bit                answer_now[THREADS];
+    nas_inst           drv_cmt[SLOTS];
+
+    // directed flush for the next late phase
+    int                req_flush_thread;
+    bit [7:0]          req_flush_tag;
+
+    // ordering-flush state
+    bit                ordf_pending[THREADS];
+    bit [7:0]          ordf_tag[THREADS];
+    bit                answer_wait[THREADS];
+    bit [7:0]          answer_tag[THREADS];
+    longint            answer_due[THREADS];
+    longint            answer_since[THREADS];
+    bit                prev_flush[THREADS];
+    bit [7:0]          prev_flush_tag[THREADS];
+    longint            ready_low_at[THREADS];
+    longint            ordf_transfers;
+
+    longint            last_progress;
+
+    function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s, nas_l1 l, nas_ref r);
+      vif   = v;
+      knobs = k;
+      stats = s;
+      l1    = l;
+      rf    = r;
+      for (int t = 0; t < THREADS; t++) begin
+        last_tag[t]   = 8'($urandom());
+        disp_limit[t] = 1 << 30;
+      end
+      req_flush_thread = -1;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int t = 0; t < THREADS; t++) begin
+        for (int i = 0; i < rob[t].size(); i++) rob[t][i].flushed = 1'b1;
+        rob[t].delete();
+        for (int g = 0; g < 256; g++) live[t][g] = null;
+        prog[t].delete();
+        disp_ptr[t]          = 0;
+        ordf_pending[t]      = 1'b0;
+        answer_wait[t]       = 1'b0;
+        prev_flush[t]        = 1'b0;
+        ready_low_at[t]      = -1;
+        hold_commit[t]       = 1'b0;
+        truncate_on_flush[t] = 1'b0;
+        withhold[t]          = 1'b0;
+        disp_limit[t]        = 1 << 30;
+      end
+      spread_stale       = 1'b0;
+      first_slot_thread0 = 1'b0;
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        lq_owner[i] = null;
+        lq_hist[i].delete();
+      end
+      for (int i = 0; i < SQ_ENTRIES; i++) begin
+        sq_owner[i] = null;
+        sq_hist[i].delete();
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        drv_op[s]   = null;
+        acc_prev[s] = null;
+        drv_cmt[s]  = null;
+      end
+      ld_wait.delete();
+      st_wait.delete();
+      sd_wait.delete();
+      drv_flush      = 1'b0;
+      ordf_transfers = 0;
+      last_progress  = cycle;
+    endfunction
+
+    // =========================================================================
+    // Programs
+    // =========================================================================
+    function nas_op add_op(int t, bit [2:0] kind, bit [1:0] size, bit sign, bit [63:0] addr,
+                           bit [63:0] data, bit [63:0] pc, int gap = 1);
+      nas_op op;
+      op        = new();
+      op.thread = t;
+      op.index  = prog[t].size();
+      op.kind   = kind;
+      op.size   = size;
+      op.sign   = sign;
+      op.pc     = pc;
+      op.data   = data;
+      op.set_addr(addr);
+      last_tag[t] = last_tag[t] + 8'(gap);
+      op.tag      = last_tag[t];
+      prog[t].push_back(op);
+      return op;
+    endfunction
+
+    function bit thread_done(int t);
+      return disp_ptr[t] >= prog[t].size() && rob[t].size() == 0;
+    endfunction
+
+    function bit window_ok(int t, nas_op op);
+      bit [7:0] oldest;
+      if (rob[t].size() == 0) return 1'b1;
+      oldest = rob[t][0].op.tag;
+      return int'(8'(op.tag - oldest)) < TAG_WINDOW;
+    endfunction
+
+    function int count_live(int t, bit [2:0] kind);
+      int n;
+      n = 0;
+      for (int i = 0; i < rob[t].size(); i++) if (rob[t][i].op.kind == kind) n++;
+      return n;
+    endfunction
+
+    // =========================================================================
+    // Dispatch
+    // =========================================================================
+    function void drive_dispatch();
+      int tp[THREADS];
+      for (int t = 0; t < THREADS; t++) tp[t] = disp_ptr[t];
+      vif.disp_valid      = '0;
+      vif.disp_thread     = 2'($urandom());
+      vif.disp_kind       = 6'($urandom());
+      vif.disp_size       = 4'($urandom());
+      vif.disp_signed     = 2'($urandom());
+      vif.disp_pc         = {rand64(), rand64()};
+      vif.disp_rob_tag    = 16'($urandom());
+      vif.disp_amo_op     = 8'($urandom());
+      vif.disp_aq         = 2'($urandom());
+      vif.disp_rl         = 2'($urandom());
+      vif.disp_fence_pred = 8'($urandom());
+      vif.disp_fence_succ = 8'($urandom());
+      for (int s = 0; s < SLOTS; s++) begin
+        int    t;
+        int    choices[$];
+        nas_op op;
+        drv_op[s] = null;
+        if (!pct(knobs.pct_disp) && !(s == 0 && first_slot_thread0)) continue;
+        for (int u = 0; u < THREADS; u++)
+          if (tp[u] < disp_limit[u] && tp[u] < prog[u].size() && window_ok(u, prog[u][tp[u]]))
+            choices.push_back(u);
+        if (choices.size() == 0) continue;
+        t = choices[$urandom_range(choices.size() - 1, 0)];
+        if (s == 0 && first_slot_thread0 && tp[0] < prog[0].size()) t = 0;
+        if (vif.disp_ready[t] !== 1'b1 && !pct(knobs.pct_disp_unready)) continue;
+        op = prog[t][tp[t]];
+        tp[t]++;
+        drv_op[s]                  = op;
+        vif.disp_valid[s]          = 1'b1;
+        vif.disp_thread[s]         = 1'(t);
+        vif.disp_kind[3*s+:3]      = op.kind;
+        vif.disp_size[2*s+:2]      = op.size;
+        vif.disp_signed[s]         = op.sign;
+        vif.disp_pc[64*s+:64]      = op.pc;
+        vif.disp_rob_tag[8*s+:8]   = op.tag;
+      end
+    endfunction
+
+    function bit entry_free(nas_inst owner, longint c);
+      return owner == null || !owner.holds_entry(c);
+    endfunction
+
+    function void check_capacity(longint c);
+      int lq[THREADS];
+      int sq[THREADS];
+      for (int t = 0; t < THREADS; t++) begin
+        lq[t] = 0;
+        sq[t] = 0;
+      end
+      foreach (lq_owner[i]) if (!entry_free(lq_owner[i], c)) lq[lq_owner[i].op.thread]++;
+      foreach (sq_owner[i]) if (!entry_free(sq_owner[i], c)) sq[sq_owner[i].op.thread]++;
+      for (int t = 0; t < THREADS; t++) begin
+        int u;
+        u = 1 - t;
+        if (lq[t] > LQ_THREAD_MAX || lq[t] > LQ_ENTRIES - (lq[u] > LQ_MIN ? lq[u] : LQ_MIN))
+          fail($sformatf("thread %0d holds %0d LQ entries while thread %0d holds %0d", t, lq[t],
+                         u, lq[u]));
+        if (sq[t] > SQ_THREAD_MAX || sq[t] > SQ_ENTRIES - (sq[u] > SQ_MIN ? sq[u] : SQ_MIN))
+          fail($sformatf("thread %0d holds %0d SQ entries while thread %0d holds %0d", t, sq[t],
+                         u, sq[u]));
+        if (longint'(lq[t]) > stats.get($sformatf("max_lq_t%0d", t)))
+          stats.count[$sformatf("max_lq_t%0d", t)] = longint'(lq[t]);
+        if (longint'(sq[t]) > stats.get($sformatf("max_sq_t%0d", t)))
+          stats.count[$sformatf("max_sq_t%0d", t)] = longint'(sq[t]);
+      end
+    endfunction
+
+    function longint pick_delay(int given, int max);
+      if (given >= 0) return longint'(given);
+      if (pct(knobs.pct_late)) return longint'(draw(0, knobs.late_max));
+      return longint'(draw(0, max));
+    endfunction
+
+    function void sample_dispatch();
+      bit any;
+      any = 1'b0;
+      for (int t = 0; t < THREADS; t++)
+        if (ready_low_at[t] == cycle && vif.disp_ready[t] === 1'b1)
+          fail($sformatf("disp_ready[%0d] is high in the cycle after a flush of thread %0d", t, t));
+
+      // answers to the previous cycle
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_inst x;
+        bit      rv;
+        x  = acc_prev[s];
+        rv = vif.disp_resp_valid[s] === 1'b1;
+        if (vif.disp_resp_valid[s] !== (x != null)) begin
+          fail($sformatf("disp_resp_valid[%0d] is %b, expected %b", s, vif.disp_resp_valid[s],
+                         x != null));
+          continue;
+        end
+        if (x == null) continue;
+        any = 1'b1;
+        x.resp_cycle = cycle;
+        x.has_idx    = 1'b1;
+        log($sformatf("response slot %0d lq %0d sq %0d for %s", s, vif.disp_resp_lq_idx[6*s+:6],
+                      vif.disp_resp_sq_idx[6*s+:6], x.describe()));
+        if (x.is_load()) begin
+          x.idx = int'(vif.disp_resp_lq_idx[6*s+:6]);
+          if (!entry_free(lq_owner[x.idx], x.acc_cycle))
+            fail($sformatf("LQ entry %0d given to %s while %s holds it", x.idx, x.describe(),
+                           lq_owner[x.idx].describe()));
+          lq_owner[x.idx] = x;
+          lq_hist[x.idx].push_back(x);
+          if (lq_hist[x.idx].size() > 8) void'(lq_hist[x.idx].pop_front());
+        end else if (x.is_store()) begin
+          x.idx = int'(vif.disp_resp_sq_idx[6*s+:6]);
+          if (x.idx >= SQ_ENTRIES) begin
+            fail($sformatf("SQ index %0d out of range for %s", x.idx, x.describe()));
+            x.idx = 0;
+          end
+          if (!entry_free(sq_owner[x.idx], x.acc_cycle))
+            fail($sformatf("SQ entry %0d given to %s while %s holds it", x.idx, x.describe(),
+                           sq_owner[x.idx].describe()));
+          sq_owner[x.idx] = x;
+          sq_hist[x.idx].push_back(x);
+          if (sq_hist[x.idx].size() > 8) void'(sq_hist[x.idx].pop_front());
+        end else begin
+          if (vif.disp_resp_lq_idx[6*s+:6] !== 6'd0 || vif.disp_resp_sq_idx[6*s+:6] !== 6'd0)
+            fail($sformatf("index fields of %s are not zero", x.describe()));
+        end
+        if (x.op.is_mem()) begin
+          int t;
+          t            = x.op.thread;
+          x.op_pending = 1'b1;
+          x.op_due     = cycle + 1 + pick_delay(x.op.op_delay,
+                                                x.is_load() ? knobs.ld_delay_max
+                                                            : knobs.st_addr_delay_max);
+          if (x.is_load()) ld_wait.push_back(x);
+          else st_wait.push_back(x);
+          if (x.is_store()) begin
+            x.data_pending = 1'b1;
+            x.data_due     = cycle + 1 + pick_delay(x.op.data_delay, knobs.st_data_delay_max);
+            sd_wait.push_back(x);
+          end
+          if (withhold[t]) begin
+            x.op_due   = NEVER;
+            x.data_due = NEVER;
+          end
+          if (x.flushed) stale_fate(x);
+        end
+        acc_prev[s] = null;
+      end
+      if (any) check_capacity(cycle - 1);
+
+      // acceptances of this cycle
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_op   op;
+        nas_inst x;
+        int      t;
+        op = drv_op[s];
+        if (op == null) continue;
+        t = op.thread;
+        if (vif.disp_ready[t] !== 1'b1) begin
+          stats.bump("disp_not_ready");
+          continue;
+        end
+        if (drv_flush && drv_flush_thread == t) begin
+          stats.bump("disp_dropped_by_flush");
+          continue;
+        end
+        if (drv_flush && drv_flush_thread != t) stats.bump("disp_other_thread_in_flush");
+        if (disp_ptr[t] != op.index) begin
+          fail($sformatf("testbench dispatch order broken for %s", op.describe()));
+          continue;
+        end
+        serial++;
+        x           = new(op, serial);
+        x.acc_cycle = cycle;
+        if (live[t][op.tag] != null)
+          fail($sformatf("testbench reused live tag %0d of thread %0d", op.tag, t));
+        live[t][op.tag] = x;
+        rob[t].push_back(x);
+        disp_ptr[t] = op.index + 1;
+        acc_prev[s] = x;
+        log($sformatf("accept %s", x.describe()));
+        stats.bump($sformatf("disp_%s", kind_name(op.kind)));
+      end
+    endfunction
+
+    // =========================================================================
+    // Operands
+    // =========================================================================
+    function void stale_fate(nas_inst x);
+      if (x.op_due == NEVER || x.data_due == NEVER || !pct(knobs.pct_stale)) begin
+        x.op_pending   = 1'b0;
+        x.data_pending = 1'b0;
+      end
+    endfunction
+
+    function void release_operands(int t);
+      withhold[t] = 1'b0;
+      foreach (ld_wait[i]) if (ld_wait[i].op.thread == t && ld_wait[i].op_due == NEVER)
+        ld_wait[i].op_due = cycle + longint'(draw(0, 8));
+      foreach (st_wait[i]) if (st_wait[i].op.thread == t && st_wait[i].op_due == NEVER)
+        st_wait[i].op_due = cycle + longint'(draw(0, 8));
+      foreach (sd_wait[i]) if (sd_wait[i].op.thread == t && sd_wait[i].data_due == NEVER)
+        sd_wait[i].data_due = cycle + longint'(draw(0, 8));
+    endfunction
+
+    // Operands of a flushed op may still be sent until the thread dispatches
+    // a new op with the same tag into the same entry.
+    function bit stale_allowed(nas_inst x);
+      nas_inst h[$];
+      if (x.is_load()) h = lq_hist[x.idx];
+      else h = sq_hist[x.idx];
+      foreach (h[i])
+        if (h[i].serial > x.serial && h[i].op.thread == x.op.thread && h[i].op.tag == x.op.tag)
+          return 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (acc_prev[s] != null && acc_prev[s].op.thread == x.op.thread &&
+            acc_prev[s].op.tag == x.op.tag)
+          return 1'b0;
+        if (drv_op[s] != null && drv_op[s].thread == x.op.thread && drv_op[s].tag == x.op.tag)
+          return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void note_stale(nas_inst x);
+      nas_inst owner;
+      owner = x.is_load() ? lq_owner[x.idx] : sq_owner[x.idx];
+      stats.bump("operand_stale_sent");
+      if (owner != null && owner != x && owner.op.thread != x.op.thread &&
+          owner.holds_entry(cycle))
+        stats.bump("operand_stale_other_thread_entry");
+      else if (owner != null && owner != x && owner.holds_entry(cycle))
+        stats.bump("operand_stale_same_thread_entry");
+    endfunction
+
+    // Picks due deliveries of one kind, dropping those no longer allowed.
+    function void pick_due(ref nas_inst q[$], input bit data, input int n, output nas_inst got[$]);
+      int order[$];
+      got.delete();
+      for (int i = q.size() - 1; i >= 0; i--) begin
+        bit pending;
+        pending = data ? q[i].data_pending : q[i].op_pending;
+        if (!pending) q.delete(i);
+      end
+      foreach (q[i]) if ((data ? q[i].data_due : q[i].op_due) <= cycle) order.push_back(i);
+      order.shuffle();
+      foreach (order[k]) begin
+        nas_inst x;
+        bit      clash;
+        x = q[order[k]];
+        if (got.size() >= n) break;
+        if (x.flushed && !stale_allowed(x)) begin
+          if (data) x.data_pending = 1'b0;
+          else x.op_pending = 1'b0;
+          stats.bump("operand_stale_withheld");
+          continue;
+        end
+        clash = 1'b0;
+        foreach (got[j]) if (got[j].idx == x.idx) clash = 1'b1;
+        if (clash) continue;
+        got.push_back(x);
+      end
+      foreach (got[j]) begin
+        if (got[j].flushed) note_stale(got[j]);
+        if (data) begin
+          got[j].data_pending = 1'b0;
+          got[j].data_sent    = 1'b1;
+          got[j].data_cycle   = cycle;
+        end else begin
+          got[j].op_pending = 1'b0;
+          got[j].op_sent    = 1'b1;
+          got[j].op_cycle   = cycle;
+        end
+      end
+    endfunction
+
+    function void drive_operands();
+      nas_inst got[$];
+      vif.ldop_valid   = '0;
+      vif.ldop_lq_idx  = 12'($urandom());
+      vif.ldop_thread  = 2'($urandom());
+      vif.ldop_rob_tag = 16'($urandom());
+      vif.ldop_base    = {rand64(), rand64()};
+      vif.ldop_imm     = 24'($urandom());
+      pick_due(ld_wait, 1'b0, PIPES, got);
+      foreach (got[p]) begin
+        vif.ldop_valid[p]         = 1'b1;
+        vif.ldop_lq_idx[6*p+:6]   = 6'(got[p].idx);
+        vif.ldop_thread[p]        = 1'(got[p].op.thread);
+        vif.ldop_rob_tag[8*p+:8]  = got[p].op.tag;
+        vif.ldop_base[64*p+:64]   = got[p].op.base;
+        vif.ldop_imm[12*p+:12]    = got[p].op.imm;
+      end
+
+      vif.stop_valid   = 1'b0;
+      vif.stop_sq_idx  = 6'($urandom());
+      vif.stop_thread  = 1'($urandom());
+      vif.stop_rob_tag = 8'($urandom());
+      vif.stop_base    = rand64();
+      vif.stop_imm     = 12'($urandom());
+      pick_due(st_wait, 1'b0, 1, got);
+      if (got.size() != 0) begin
+        vif.stop_valid   = 1'b1;
+        vif.stop_sq_idx  = 6'(got[0].idx);
+        vif.stop_thread  = 1'(got[0].op.thread);
+        vif.stop_rob_tag = got[0].op.tag;
+        vif.stop_base    = got[0].op.base;
+        vif.stop_imm     = got[0].op.imm;
+      end
+
+      vif.stdata_valid   = 1'b0;
+      vif.stdata_sq_idx  = 6'($urandom());
+      vif.stdata_thread  = 1'($urandom());
+      vif.stdata_rob_tag = 8'($urandom());
+      vif.stdata_data    = rand64();
+      pick_due(sd_wait, 1'b1, 1, got);
+      if (got.size() != 0) begin
+        vif.stdata_valid   = 1'b1;
+        vif.stdata_sq_idx  = 6'(got[0].idx);
+        vif.stdata_thread  = 1'(got[0].op.thread);
+        vif.stdata_rob_tag = got[0].op.tag;
+        vif.stdata_data    = got[0].op.data;
+        if (got[0].op.size != 2'd3)
+          vif.stdata_data = vif.stdata_data ^ (rand64() << (8 * got[0].op.bytes()));
+      end
+    endfunction
+
+    // =========================================================================
+    // ROB: flush, ordering-flush handshake and commit
+    // =========================================================================
+    // Flush tag at or below an op, inside the gap to the op before it.
+    function bit [7:0] flush_tag_for(nas_inst x);
+      int gap;
+      gap = 1;
+      if (x.op.index > 0) gap = int'(8'(x.op.tag - prog[x.op.thread][x.op.index-1].tag));
+      if (gap < 1) gap = 1;
+      return x.op.tag - 8'(draw(0, gap - 1));
+    endfunction
+
+    function bit [7:0] answer_flush_tag(int t, bit [7:0] named);
+      nas_inst older[$];
+      for (int i = 0; i < rob[t].size(); i++)
+        if (tag_younger_eq(named, rob[t][i].op.tag)) older.push_back(rob[t][i]);
+      if (older.size() != 0 && pct(knobs.pct_answer_older)) begin
+        bit [7:0] tag;
+        tag = flush_tag_for(older[$urandom_range(older.size() - 1, 0)]);
+        if (flush_allowed(t, tag)) return tag;
+      end
+      return named;
+    endfunction
+
+    // While an SC or AMO is the oldest op of its thread, only its own trap
+    // may flush it or anything older.
+    function bit flush_allowed(int t, bit [7:0] tag);
+      if (rob[t].size() == 0) return 1'b1;
+      if (rob[t][0].op.kind != KIND_SC && rob[t][0].op.kind != KIND_AMO) return 1'b1;
+      return tag_older(rob[t][0].op.tag, tag);
+    endfunction
+
+    function void set_flush(int t, bit [7:0] tag, string kind);
+      drv_flush        = 1'b1;
+      drv_flush_thread = t;
+      drv_flush_tag    = tag;
+      drv_flush_kind   = kind;
+    endfunction
+
+    function bit committable(nas_inst x, bit ov, bit [7:0] otag);
+      int t;
+      t = x.op.thread;
+      if (hold_commit[t]) return 1'b0;
+      if (x.trapped()) return 1'b0;
+      if (x.is_load() && !(x.wb_done && !x.wb_trap)) return 1'b0;
+      if (x.is_store() && !(x.cmpl_done && !x.cmpl_trap)) return 1'b0;
+      if (!x.op.is_mem()) return 1'b0;
+      if (ov && tag_younger_eq(x.op.tag, otag)) return 1'b0;
+      // no commit of the thread after a transfer until its answering flush
+      if (answer_wait[t]) return 1'b0;
+      if (drv_flush && drv_flush_thread == t && tag_younger_eq(x.op.tag, drv_flush_tag))
+        return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void drive_rob();
+      bit       ov[THREADS];
+      bit [7:0] otag[THREADS];
+      int       n;
+      int       stores;
+      int       first;
+
+      for (int t = 0; t < THREADS; t++) begin
+        ov[t]   = vif.ordf_valid[t] === 1'b1;
+        otag[t] = vif.ordf_rob_tag[8*t+:8];
+      end
+
+      // flush
+      drv_flush      = 1'b0;
+      drv_flush_trap = null;
+      if (req_flush_thread >= 0) begin
+        set_flush(req_flush_thread, req_flush_tag, "directed");
+        req_flush_thread = -1;
+      end
+      for (int t = 0; t < THREADS && !drv_flush; t++)
+        if (answer_wait[t] && answer_due[t] <= cycle)
+          set_flush(t, answer_flush_tag(t, answer_tag[t]), "answer");
+      for (int t = 0; t < THREADS && !drv_flush; t++)
+        if (rob[t].size() != 0 && rob[t][0].trapped()) begin
+          set_flush(t, rob[t][0].op.tag, "trap");
+          drv_flush_trap = rob[t][0];
+        end
+      if (!drv_flush && permille(knobs.permille_flush)) begin
+        int t;
+        t = $urandom_range(THREADS - 1, 0);
+        if (rob[t].size() == 0) t = 1 - t;
+        if (rob[t].size() != 0) begin
+          bit [7:0] tag;
+          tag = flush_tag_for(rob[t][$urandom_range(rob[t].size() - 1, 0)]);
+          if (flush_allowed(t, tag)) set_flush(t, tag, "random");
+        end
+      end
+
+      // ordering-flush requests
+      for (int t = 0; t < THREADS; t++) begin
+        drv_ordf_ready[t] = pct(knobs.pct_ordf_ready);
+        answer_now[t]     = 1'b0;
+        answer_delay[t]   = longint'(draw(1, knobs.answer_delay_max));
+        if (ov[t] && drv_ordf_ready[t] && !answer_wait[t] && !drv_flush && pct(40)) begin
+          set_flush(t, answer_flush_tag(t, otag[t]), "answer");
+          answer_now[t] = 1'b1;
+        end
+      end
+
+      // commits
+      for (int s = 0; s < SLOTS; s++) drv_cmt[s] = null;
+      n      = 0;
+      stores = 0;
+      first  = $urandom_range(THREADS - 1, 0);
+      for (int k = 0; k < THREADS; k++) begin
+        int t;
+        t = (first + k) % THREADS;
+        for (int i = 0; i < rob[t].size(); i++) begin
+          nas_inst x;
+          x = rob[t][i];
+          if (n == SLOTS || i >= SLOTS) break;
+          if (!committable(x, ov[t], otag[t])) break;
+          if (x.is_store() && stores != 0) break;
+          if (!pct(knobs.pct_commit)) break;
+          drv_cmt[n] = x;
+          n++;
+          if (x.is_store()) stores++;
+        end
+      end
+
+      vif.flush_valid   = drv_flush;
+      vif.flush_thread  = drv_flush ? 1'(drv_flush_thread) : 1'($urandom());
+      vif.flush_rob_tag = drv_flush ? drv_flush_tag : 8'($urandom());
+      vif.ordf_ready    = drv_ordf_ready;
+      vif.cmt_valid     = '0;
+      vif.cmt_thread    = 2'($urandom());
+      vif.cmt_rob_tag   = 16'($urandom());
+      for (int s = 0; s < SLOTS; s++) begin
+        if (drv_cmt[s] == null) continue;
+        vif.cmt_valid[s]         = 1'b1;
+        vif.cmt_thread[s]        = 1'(drv_cmt[s].op.thread);
+        vif.cmt_rob_tag[8*s+:8]  = drv_cmt[s].op.tag;
+      end
+      for (int t = 0; t < THREADS; t++) begin
+        vif.head_valid[t]          = rob[t].size() != 0;
+        vif.head_rob_tag[8*t+:8]   = rob[t].size() != 0 ? rob[t][0].op.tag : 8'h0;
+      end
+    endfunction
+
+    // =========================================================================
+    // Writeback
+    // =========================================================================
+    function void sample_writeback();
+      for (int p = 0; p < PIPES; p++) begin
+        nas_inst   x;
+        bit        t;
+        bit [7:0]  tag;
+        bit [63:0] data;
+        bit        trap;
+        bit [3:0]  cause;
+        if (vif.wb_valid[p] === 1'b0) continue;
+        if (vif.wb_valid[p] !== 1'b1) begin
+          fail($sformatf("wb_valid[%0d] is unknown", p));
+          continue;
+        end
+        if ($isunknown({vif.wb_thread[p], vif.wb_rob_tag[8*p+:8], vif.wb_data[64*p+:64],
+                        vif.wb_trap[p], vif.wb_cause[4*p+:4]}))
+          fail($sformatf("writeback on pipe %0d carries unknown bits", p));
+        t     = vif.wb_thread[p];
+        tag   = vif.wb_rob_tag[8*p+:8];
+        data  = vif.wb_data[64*p+:64];
+        trap  = vif.wb_trap[p];
+        cause = vif.wb_cause[4*p+:4];
+        x     = live[t][tag];
+        if (x == null) begin
+          fail($sformatf("writeback on pipe %0d names thread %0d tag %0d, which is no live op",
+                         p, t, tag));
+          continue;
+        end
+        if (!x.is_load()) begin
+          fail($sformatf("writeback on pipe %0d names %s", p, x.describe()));
+          continue;
+        end
+        if (x.wb_done) begin
+          fail($sformatf("second writeback of %s on pipe %0d (first in cycle %0d)",
+                         x.describe(), p, x.wb_cycle));
+          continue;
+        end
+        if (!x.op_sent || x.op_cycle >= cycle)
+          fail($sformatf("writeback of %s before its operands arrived", x.describe()));
+        log($sformatf("writeback %s pipe %0d data %h trap %b", x.describe(), p, data, trap));
+        x.wb_done  = 1'b1;
+        x.wb_cycle = cycle;
+        x.wb_pipe  = p;
+        x.wb_data  = data;
+        x.wb_trap  = trap;
+        x.wb_cause = cause;
+        if (x.op.trap) begin
+          if (!trap) fail($sformatf("%s wrote back %h, expected trap cause %0d", x.describe(),
+                                    data, x.op.cause));
+          else if (cause != x.op.cause)
+            fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), cause,
+                           x.op.cause));
+          if (trap && data != 64'h0)
+            fail($sformatf("trap writeback of %s carries data %h", x.describe(), data));
+          if (trap) stats.bump("wb_trap");
+          continue;
+        end
+        if (trap) begin
+          fail($sformatf("%s trapped with cause %0d, expected a value", x.describe(), cause));
+          continue;
+        end
+        stats.bump("wb_value");
+        x.wb_req = l1.match_request(p, t, {x.op.addr[55:3], 3'b000});
+        if (x.wb_req == null) begin
+          fail($sformatf("writeback of %s on pipe %0d has no L1 request of its word on that pipe",
+                         x.describe(), p));
+          continue;
+        end
+        if (cycle - x.wb_req.at != 3)
+          fail($sformatf("%s wrote back %0d cycles after its L1 request (specified 3)",
+                         x.describe(), cycle - x.wb_req.at));
+        if (x.wb_req.at <= x.op_cycle)
+          fail($sformatf("%s wrote back from an L1 request made before its operands arrived",
+                         x.describe()));
+      end
+    endfunction
+
+    // =========================================================================
+    // Completion
+    // =========================================================================
+    function void sample_completion();
+      nas_inst  x;
+      bit       t;
+      bit [7:0] tag;
+      if (vif.cmpl_valid === 1'b0) return;
+      if (vif.cmpl_valid !== 1'b1) begin
+        fail("cmpl_valid is unknown");
+        return;
+      end
+      if ($isunknown({vif.cmpl_thread, vif.cmpl_rob_tag, vif.cmpl_trap, vif.cmpl_cause,
+                      vif.cmpl_data}))
+        fail("completion carries unknown bits");
+      t   = vif.cmpl_thread;
+      tag = vif.cmpl_rob_tag;
+      x   = live[t][tag];
+      if (x == null) begin
+        fail($sformatf("completion names thread %0d tag %0d, which is no live op", t, tag));
+        return;
+      end
+      if (x.is_load()) begin
+        fail($sformatf("completion names %s", x.describe()));
+        return;
+      end
+      if (x.cmpl_done) begin
+        fail($sformatf("second completion of %s", x.describe()));
+        return;
+      end
+      log($sformatf("complete %s trap %b", x.describe(), vif.cmpl_trap));
+      x.cmpl_done  = 1'b1;
+      x.cmpl_cycle = cycle;
+      x.cmpl_trap  = vif.cmpl_trap;
+      x.cmpl_cause = vif.cmpl_cause;
+      if (vif.cmpl_data !== 64'h0)
+        fail($sformatf("completion of %s carries data %h", x.describe(), vif.cmpl_data));
+      if (x.op.trap) begin
+        if (!x.cmpl_trap) fail($sformatf("%s completed without its trap", x.describe()));
+        else if (x.cmpl_cause != x.op.cause)
+          fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), x.cmpl_cause,
+                         x.op.cause));
+        else stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
+        if (x.op.is_mem() && (!x.op_sent || x.op_cycle >= cycle))
+          fail($sformatf("%s reported its trap before its address arrived", x.describe()));
+        return;
+      end
+      if (x.cmpl_trap) begin
+        fail($sformatf("%s trapped with cause %0d, expected none", x.describe(), x.cmpl_cause));
+        return;
+      end
+      if (!x.op_sent || x.op_cycle >= cycle || !x.data_sent || x.data_cycle >= cycle)
+        fail($sformatf("%s completed before its address and data arrived", x.describe()));
+      else if (x.data_cycle < x.op_cycle) stats.bump("cmpl_store_data_before_address");
+      stats.bump("cmpl_store");
+    endfunction
+
+    // =========================================================================
+    // Ordering-flush requests
+    // =========================================================================
+    function void sample_ordf();
+      for (int t = 0; t < THREADS; t++) begin
+        bit       v;
+        bit [7:0] tag;
+        nas_inst  x;
+        if (vif.ordf_valid[t] !== 1'b0 && vif.ordf_valid[t] !== 1'b1) begin
+          fail($sformatf("ordf_valid[%0d] is unknown", t));
+          continue;
+        end
+        v   = vif.ordf_valid[t];
+        tag = vif.ordf_rob_tag[8*t+:8];
+
+        if (ordf_pending[t]) begin
+          if (v && !tag_younger_eq(ordf_tag[t], tag))
+            fail($sformatf("ordf_rob_tag[%0d] moved from %0d to the younger %0d while waiting",
+                           t, ordf_tag[t], tag));
+          if (!v && !(prev_flush[t] && tag_younger_eq(ordf_tag[t], prev_flush_tag[t])))
+            fail($sformatf("ordf_valid[%0d] dropped while its load (tag %0d) was not flushed",
+                           t, ordf_tag[t]));
+        end
+        if (v) begin
+          x = live[t][tag];
+          if (answer_wait[t])
+            fail($sformatf("ordf_valid[%0d] raised before the flush answering the transfer of cycle %0d",
+                           t, answer_since[t]));
+          if (x == null)
+            fail($sformatf("ordering-flush request of thread %0d names tag %0d, which is no live op",
+                           t, tag));
+          else if (!x.is_load())
+            fail($sformatf("ordering-flush request names %s", x.describe()));
+        end
+        ordf_pending[t] = v && !drv_ordf_ready[t];
+        ordf_tag[t]     = tag;
+        if (v && drv_ordf_ready[t]) begin
+          ordf_transfers++;
+          stats.bump("ordf_transfer");
+          answer_wait[t]  = 1'b1;
+          answer_tag[t]   = tag;
+          answer_since[t] = cycle;
+          answer_due[t]   = answer_now[t] ? cycle : cycle + answer_delay[t];
+          if (answer_now[t]) stats.bump("ordf_answer_same_cycle");
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // Commit
+    // =========================================================================
+    function void sample_commit();
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_inst x;
+        int      t;
+        x = drv_cmt[s];
+        if (x == null) continue;
+        t = x.op.thread;
+        if (rob[t].size() == 0 || rob[t][0] != x) begin
+          fail("testbench commit order broken");
+          continue;
+        end
+        void'(rob[t].pop_front());
+        live[t][x.op.tag] = null;
+        x.committed       = 1'b1;
+        x.commit_cycle    = cycle;
+        log($sformatf("commit %s", x.describe()));
+        last_progress     = cycle;
+        stats.bump("commit");
+        if (x.is_load()) rf.load_commit(x);
+        else begin
+          rf.store_commit(x);
+          l1.store_committed(x);
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // Flush
+    // =========================================================================
+    function void sample_flush();
+      int       t;
+      bit [7:0] f;
+      int       oldest;
+      longint   nl;
+      longint   ns;
+      for (int u = 0; u < THREADS; u++) prev_flush[u] = 1'b0;
+      if (!drv_flush) return;
+      t = drv_flush_thread;
+      f = drv_flush_tag;
+      stats.bump($sformatf("flush_%s", drv_flush_kind));
+      log($sformatf("flush %s thread %0d tag %0d", drv_flush_kind, t, f));
+      if (answer_wait[t] && tag_younger_eq(answer_tag[t], f)) answer_wait[t] = 1'b0;
+      prev_flush[t]     = 1'b1;
+      prev_flush_tag[t] = f;
+      ready_low_at[t]   = cycle + 1;
+
+      oldest = -1;
+      nl     = 0;
+      ns     = 0;
+      // youngest first, so the oldest entries see their stale operands last
+      for (int i = rob[t].size() - 1; i >= 0; i--) begin
+        nas_inst x;
+        x = rob[t][i];
+        if (!spread_stale || !tag_younger_eq(x.op.tag, f)) continue;
+        if (x.op_pending) begin
+          x.op_due = cycle + 1 + (x.is_load() ? nl / 2 : ns);
+          if (x.is_load()) nl++;
+        end
+        if (x.is_store()) begin
+          if (x.data_pending) x.data_due = cycle + 1 + ns;
+          ns++;
+        end
+      end
+      for (int i = rob[t].size() - 1; i >= 0; i--) begin
+        nas_inst x;
+        x = rob[t][i];
+        if (!tag_younger_eq(x.op.tag, f)) break;
+        x.flushed         = 1'b1;
+        x.flush_cycle     = cycle;
+        live[t][x.op.tag] = null;
+        oldest            = x.op.index;
+        if ((x.op_pending || x.data_pending) && !spread_stale) stale_fate(x);
+        rob[t].delete(i);
+      end
+      if (oldest >= 0) disp_ptr[t] = oldest;
+      spread_stale = 1'b0;
+      if (drv_flush_trap != null) begin
+        if (oldest != drv_flush_trap.op.index) fail("testbench trap flush missed its op");
+        drv_flush_trap.op.skipped = 1'b1;
+        disp_ptr[t] = drv_flush_trap.op.index + 1;
+        stats.bump("trap_taken");
+      end
+      if (truncate_on_flush[t]) begin
+        while (prog[t].size() > disp_ptr[t]) void'(prog[t].pop_back());
+        if (prog[t].size() != 0) last_tag[t] = prog[t][prog[t].size()-1].tag;
+        truncate_on_flush[t] = 1'b0;
+      end
+    endfunction
+  endclass

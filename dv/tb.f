@@ -1,0 +1,5 @@
++incdir+dv
+dv/nas_lsu_if.sv
+dv/nas_tb_pkg.sv
+dv/tb.sv
+-f dv/sva/sva.f

@@ -1,0 +1,141 @@
+// =============================================================================
+// tb.sv : top-level testbench of nas_lsu
+// =============================================================================
+
+module tb;
+
+  import nas_tb_pkg::*;
+
+  logic      clk;
+  nas_lsu_if bus ();
+  nas_env    env;
+
+  // ===========================================================================
+  // Clock
+  // ===========================================================================
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  nas_lsu dut (
+      .clk              (clk),
+      .rst_n            (bus.rst_n),
+      .disp_valid       (bus.disp_valid),
+      .disp_thread      (bus.disp_thread),
+      .disp_kind        (bus.disp_kind),
+      .disp_size        (bus.disp_size),
+      .disp_signed      (bus.disp_signed),
+      .disp_pc          (bus.disp_pc),
+      .disp_rob_tag     (bus.disp_rob_tag),
+      .disp_amo_op      (bus.disp_amo_op),
+      .disp_aq          (bus.disp_aq),
+      .disp_rl          (bus.disp_rl),
+      .disp_fence_pred  (bus.disp_fence_pred),
+      .disp_fence_succ  (bus.disp_fence_succ),
+      .disp_ready       (bus.disp_ready),
+      .disp_resp_valid  (bus.disp_resp_valid),
+      .disp_resp_lq_idx (bus.disp_resp_lq_idx),
+      .disp_resp_sq_idx (bus.disp_resp_sq_idx),
+      .ldop_valid       (bus.ldop_valid),
+      .ldop_lq_idx      (bus.ldop_lq_idx),
+      .ldop_thread      (bus.ldop_thread),
+      .ldop_rob_tag     (bus.ldop_rob_tag),
+      .ldop_base        (bus.ldop_base),
+      .ldop_imm         (bus.ldop_imm),
+      .stop_valid       (bus.stop_valid),
+      .stop_sq_idx      (bus.stop_sq_idx),
+      .stop_thread      (bus.stop_thread),
+      .stop_rob_tag     (bus.stop_rob_tag),
+      .stop_base        (bus.stop_base),
+      .stop_imm         (bus.stop_imm),
+      .stdata_valid     (bus.stdata_valid),
+      .stdata_sq_idx    (bus.stdata_sq_idx),
+      .stdata_thread    (bus.stdata_thread),
+      .stdata_rob_tag   (bus.stdata_rob_tag),
+      .stdata_data      (bus.stdata_data),
+      .wb_valid         (bus.wb_valid),
+      .wb_thread        (bus.wb_thread),
+      .wb_rob_tag       (bus.wb_rob_tag),
+      .wb_data          (bus.wb_data),
+      .wb_trap          (bus.wb_trap),
+      .wb_cause         (bus.wb_cause),
+      .cmpl_valid       (bus.cmpl_valid),
+      .cmpl_thread      (bus.cmpl_thread),
+      .cmpl_rob_tag     (bus.cmpl_rob_tag),
+      .cmpl_trap        (bus.cmpl_trap),
+      .cmpl_cause       (bus.cmpl_cause),
+      .cmpl_data        (bus.cmpl_data),
+      .head_valid       (bus.head_valid),
+      .head_rob_tag     (bus.head_rob_tag),
+      .cmt_valid        (bus.cmt_valid),
+      .cmt_thread       (bus.cmt_thread),
+      .cmt_rob_tag      (bus.cmt_rob_tag),
+      .flush_valid      (bus.flush_valid),
+      .flush_thread     (bus.flush_thread),
+      .flush_rob_tag    (bus.flush_rob_tag),
+      .ordf_valid       (bus.ordf_valid),
+      .ordf_rob_tag     (bus.ordf_rob_tag),
+      .ordf_ready       (bus.ordf_ready),
+      .l1ld_req_valid   (bus.l1ld_req_valid),
+      .l1ld_req_addr    (bus.l1ld_req_addr),
+      .l1ld_req_thread  (bus.l1ld_req_thread),
+      .l1ld_req_lock    (bus.l1ld_req_lock),
+      .l1ld_resp_valid  (bus.l1ld_resp_valid),
+      .l1ld_resp_status (bus.l1ld_resp_status),
+      .l1ld_resp_data   (bus.l1ld_resp_data),
+      .l1ld_resp_mshr   (bus.l1ld_resp_mshr),
+      .l1fill_valid     (bus.l1fill_valid),
+      .l1fill_mshr      (bus.l1fill_mshr),
+      .l1dr_req_valid   (bus.l1dr_req_valid),
+      .l1dr_req_ready   (bus.l1dr_req_ready),
+      .l1dr_req_thread  (bus.l1dr_req_thread),
+      .l1dr_req_kind    (bus.l1dr_req_kind),
+      .l1dr_req_addr    (bus.l1dr_req_addr),
+      .l1dr_req_data    (bus.l1dr_req_data),
+      .l1dr_req_mask    (bus.l1dr_req_mask),
+      .l1dr_resp_valid  (bus.l1dr_resp_valid),
+      .l1dr_resp_status (bus.l1dr_resp_status),
+      .l1dr_resp_mshr   (bus.l1dr_resp_mshr),
+      .l1inv_valid      (bus.l1inv_valid),
+      .l1inv_line       (bus.l1inv_line),
+      .reg_req_valid    (bus.reg_req_valid),
+      .reg_req_ready    (bus.reg_req_ready),
+      .reg_req_write    (bus.reg_req_write),
+      .reg_req_addr     (bus.reg_req_addr),
+      .reg_req_wdata    (bus.reg_req_wdata),
+      .reg_resp_valid   (bus.reg_resp_valid),
+      .reg_resp_rdata   (bus.reg_resp_rdata)
+  );
+
+  // ===========================================================================
+  // Observation points
+  // ===========================================================================
+  assign bus.obs_sq_cmp = dut.ldp_sq_cmp_event;
+  assign bus.obs_fwd    = dut.ldp_fwd_event;
+  assign bus.obs_sel    = dut.lsm_sel_valid_c0;
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  // Inputs change one and two time units after the rising edge and outputs
+  // are sampled one unit before the next edge, so the testbench never races
+  // the design's own edge.
+  initial begin
+    env = new(bus);
+    env.start();
+    forever begin
+      @(posedge clk);
+      #1;
+      env.drive_early();
+      #1;
+      env.drive_late();
+      #7;
+      env.sample();
+      if (env.finished) break;
+    end
+    env.finish();
+  end
+
+endmodule
