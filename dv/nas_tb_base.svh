@@ -55,6 +55,7 @@
   // ===========================================================================
   longint cycle;
   bit     trace;
+  bit     keep_going;
   bit     failed;
   string  first_error;
   int     error_count;

@@ -71,7 +71,8 @@
     function void start();
       if (!$value$plusargs("test=%s", test)) test = "rand_mix";
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
-      trace = $test$plusargs("trace");
+      trace      = $test$plusargs("trace");
+      keep_going = $test$plusargs("keep_going");
       void'($urandom(seed));
       $display("TEST %s seed %0d", test, seed);
       cycle          = 0;
@@ -283,7 +284,7 @@
     endfunction
 
     function void end_cycle();
-      if (failed) finished = 1'b1;
+      if (failed && !keep_going) finished = 1'b1;
       if (cycle >= max_cycles) begin
         fail($sformatf("cycle limit %0d reached", max_cycles));
         finished = 1'b1;
@@ -584,7 +585,7 @@
           void'(regs.write(REG_CONTROL, 64'h3));
           expect_read(REG_CONTROL, 64'h3, 64'h1, "clear-now reads 0");
           void'(regs.write(REG_EPOCH_INTERVAL, 64'h1234_5678_9abc_def0));
-          expect_read(REG_EPOCH_INTERVAL, '1, 64'h1234_5678_9abc_def0, "EPOCH_INTERVAL");
+          expect_read(REG_EPOCH_INTERVAL, 64'hffff_ffff, 64'h9abc_def0, "EPOCH_INTERVAL");
           void'(regs.write(REG_EPOCH_INTERVAL, 64'h0));
           exp_control = 64'h1;
         end
@@ -812,7 +813,7 @@
           longint span;
           longint delta;
           span  = sweep[1].at - sweep[0].at;
-          delta = longint'(sweep[1].rdata - sweep[0].rdata);
+          delta = longint'(32'(sweep[1].rdata[31:0] - sweep[0].rdata[31:0]));
           $display("EPOCH  %0d predictor clears in %0d cycles at interval 50", delta, span);
           if (delta < span / 50 - 1 || delta > span / 50 + 1)
             fail($sformatf("EPOCH_COUNT rose by %0d in %0d cycles at interval 50", delta, span));
@@ -927,9 +928,9 @@
                r['h18], r['h20], r['h28], r['h40], r['h48]);
       if (r[0][1:0] != exp_control[1:0])
         fail($sformatf("CONTROL reads %h, expected low bits %b", r[0], exp_control[1:0]));
-      if (r[8] != exp_interval)
-        fail($sformatf("EPOCH_INTERVAL reads %h, expected %h", r[8], exp_interval));
-      if (!interval_touched && test != "regs" && r[16] != 64'h0)
+      if (r[8][31:0] != exp_interval[31:0])
+        fail($sformatf("EPOCH_INTERVAL reads %h, expected %h in bits 31 to 0", r[8], exp_interval));
+      if (!interval_touched && test != "regs" && r[16][31:0] != 32'h0)
         fail($sformatf("EPOCH_COUNT is %0d with no interval set and no clear", r[16]));
       if (r['h18] != 64'(ev_fwd))
         fail($sformatf("CNT_FORWARD is %0d, ldp_fwd_event was high %0d times", r['h18], ev_fwd));

@@ -795,8 +795,8 @@
         if (v) begin
           x = live[t][tag];
           if (answer_wait[t])
-            fail($sformatf("ordf_valid[%0d] raised before the flush answering the transfer of cycle %0d",
-                           t, answer_since[t]));
+            fail($sformatf("ordf_valid[%0d] raised (tag %0d) before the flush answering the transfer of tag %0d in cycle %0d",
+                           t, tag, answer_tag[t], answer_since[t]));
           if (x == null)
             fail($sformatf("ordering-flush request of thread %0d names tag %0d, which is no live op",
                            t, tag));
@@ -806,6 +806,7 @@
         ordf_pending[t] = v && !drv_ordf_ready[t];
         ordf_tag[t]     = tag;
         if (v && drv_ordf_ready[t]) begin
+          log($sformatf("ordering-flush transfer thread %0d tag %0d", t, tag));
           ordf_transfers++;
           stats.bump("ordf_transfer");
           answer_wait[t]  = 1'b1;
