@@ -69,3 +69,14 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/nas_lsu_if.sv"  // the testbench classes 
 lint_off -rule UNDRIVEN -file "*dv/nas_tb_*.svh"  // class members are written through object handles, which lint does not follow
 lint_off -rule UNUSEDSIGNAL -file "*dv/nas_tb_*.svh"  // class members are read through object handles, which lint does not follow
 lint_off -rule SYNCASYNCNET -file "*rtl/nas_rst_sync.v" -match "*u_rst_sync.stage2_q*"  // the bound checkers read the reset only in disable iff, which lint counts as a synchronous use
+
+// -----------------------------------------------------------------------------
+// Inputs kept for later functions
+// -----------------------------------------------------------------------------
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_amo_op'"      // AMO sequencing is not built in this release, the port is final
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_aq'"          // LR/SC and AMO ordering bits, not built in this release
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_rl'"          // LR/SC and AMO ordering bits, not built in this release
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_fence_*'"     // FENCE trackers are not built in this release
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'head_*'"           // atomics execute at the ROB head, not built in this release
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'l1inv_*'"          // reservation clear on invalidation, not built in this release
+lint_off -rule UNUSEDPARAM -file "*rtl/nas_ldpipe.v" -match "Parameter is not used: 'PIPE_ID'"     // read only by the bound checker, which checks the grant parity of its pipe

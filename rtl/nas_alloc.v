@@ -150,6 +150,11 @@ module nas_alloc (
   reg  [TID_W-1:0]                           flush_thread_f1_q;
   reg  [ROB_TAG_W-1:0]                       flush_rob_tag_f1_q;
 
+  // SQ ROB tags padded to the index range, so a read never leaves the vector
+  wire [TAG_SPAN*ROB_TAG_W-1:0]              sq_rob_tag_span;
+
+  assign sq_rob_tag_span = {{((TAG_SPAN - SQ_ENTRIES) * ROB_TAG_W) {1'b0}}, sq_rob_tag};
+
   // ===========================================================================
   // Dispatch acceptance
   // ===========================================================================
@@ -349,7 +354,7 @@ module nas_alloc (
 
       assign head_rob_tag0[thread*ROB_TAG_W+:ROB_TAG_W] = lq_rob_tag[entry0*ROB_TAG_W+:ROB_TAG_W];
       assign head_rob_tag1[thread*ROB_TAG_W+:ROB_TAG_W] = lq_rob_tag[entry1*ROB_TAG_W+:ROB_TAG_W];
-      assign store_rob_tag[thread*ROB_TAG_W+:ROB_TAG_W] = sq_rob_tag[store_entry*ROB_TAG_W+:ROB_TAG_W];
+      assign store_rob_tag[thread*ROB_TAG_W+:ROB_TAG_W] = sq_rob_tag_span[store_entry*ROB_TAG_W+:ROB_TAG_W];
     end
   endgenerate
 
@@ -640,6 +645,17 @@ module nas_alloc (
             (load_wr1 & (load_tag1[TAG_IDX_W-1:0] == pos)) ? lq_idx1 : held;
       end
 
+      // next two heads, by loads committed this cycle (0 to 2)
+      reg [CMT_SLOTS*LQ_IDX_W-1:0] load_next;
+
+      always @(*) begin
+        case (load_commit)
+          2'd0:    load_next = load_cand[0*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W];
+          2'd1:    load_next = load_cand[1*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W];
+          default: load_next = load_cand[2*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W];
+        endcase
+      end
+
       for (step = 0; step < 2; step = step + 1) begin : g_store_cand
         localparam [TAG_IDX_W-1:0] STEP = step;
 
@@ -663,8 +679,7 @@ module nas_alloc (
               {(CMT_SLOTS * LQ_IDX_W) {1'b0}};
           store_commit_entry_q[thread*SQ_IDX_W+:SQ_IDX_W] <= {SQ_IDX_W{1'b0}};
         end else begin
-          load_head_entry_q[thread*CMT_SLOTS*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W] <=
-              load_cand[load_commit*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W];
+          load_head_entry_q[thread*CMT_SLOTS*LQ_IDX_W+:CMT_SLOTS*LQ_IDX_W] <= load_next;
           store_commit_entry_q[thread*SQ_IDX_W+:SQ_IDX_W] <=
               store_cand[store_commit_one[thread]*SQ_IDX_W+:SQ_IDX_W];
         end
