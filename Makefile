@@ -67,7 +67,7 @@ SLANG_WAIVERS := rtl/lint_slang.f
 REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
                  make g++ perl python3 awk grep sed timeout nproc tar
 
-.PHONY: all lint test elab mutants clean check-tools versions test-runs
+.PHONY: all lint test unit elab mutants clean check-tools versions test-runs
 
 all: lint test elab
 
@@ -160,7 +160,49 @@ else verdict="PASS $$seconds"; fi; \
 echo "$$verdict" > $@
 endef
 
-test: check-tools
+# -----------------------------------------------------------------------------
+# Unit smoke tests
+# -----------------------------------------------------------------------------
+# Each line of the unit list names a testbench top, its file list, a test and
+# a seed. Every top is built once in Verilator.
+UNIT_LIST     := dv/unit/units.txt
+UNIT_DIR      := $(TEST_DIR)/unit
+UNIT_BUILD     = $(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
+                 --timescale $(TIMESCALE) $(VLT_WAIVERS) -Wno-fatal \
+                 --top-module $(1) -f $(2) --Mdir $(UNIT_DIR)/$(1) -o sim \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+unit: check-tools
+	@rm -rf $(UNIT_DIR); mkdir -p $(UNIT_DIR)
+	@[ -f $(UNIT_LIST) ] || { echo "unit: $(UNIT_LIST) is missing"; exit 1; }
+	@grep -Ev '^[[:space:]]*(#|$$)' $(UNIT_LIST) | awk '{ print $$1, $$2 }' | sort -u > $(UNIT_DIR)/tops.txt
+	@while read -r top list; do \
+	  ( $(call UNIT_BUILD,$$top,$$list) > $(UNIT_DIR)/$$top.build.log 2>&1 \
+	    || echo "unit: build of $$top failed" > $(UNIT_DIR)/$$top.build.failed ) & \
+	done < $(UNIT_DIR)/tops.txt; wait
+	@passed=0; failed=0; \
+	while read -r top list test seed; do \
+	  case "$$top" in ''|'#'*) continue ;; esac; \
+	  log=$(UNIT_DIR)/$$top.$$test.$$seed.log; rc=0; \
+	  if [ -f $(UNIT_DIR)/$$top.build.failed ]; then status="FAIL build failed"; \
+	  else \
+	    timeout -k 10 $(RUN_TIMEOUT) $(UNIT_DIR)/$$top/sim +test=$$test +seed=$$seed \
+	      +verilator+seed+$$((seed + 1)) +verilator+rand+reset+2 > $$log 2>&1 < /dev/null || rc=$$?; \
+	    if [ $$rc -ne 0 ]; then status="FAIL exit code $$rc"; \
+	    elif grep -q 'TEST FAILED' $$log; then status="FAIL TEST FAILED line"; \
+	    elif ! grep -q '^TEST PASSED' $$log; then status="FAIL no TEST PASSED line"; \
+	    else status=PASS; fi; \
+	  fi; \
+	  printf '%-4s  unit       %-32s  seed %-10s  %s\n' "$${status%% *}" "$$top.$$test" "$$seed" "$${status#PASS}"; \
+	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done < $(UNIT_LIST); \
+	echo "unit: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Top-level tests
+# -----------------------------------------------------------------------------
+test: check-tools unit
 	@rm -rf $(TEST_DIR)/sim $(TEST_DIR)/sim.check $(VL_DIR)/*.verdict $(VL_DIR)/*.log
 	@mkdir -p $(TEST_DIR)/sim $(VL_DIR)
 	@[ -f $(TEST_LIST) ] || { echo "test: $(TEST_LIST) is missing"; exit 1; }

@@ -377,7 +377,7 @@ module tb_nas_amo;
       $display("FAIL: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS: %0d cycles", CYCLES);
+    $display("TEST PASSED %0d cycles", CYCLES);
     $finish;
   end
 

@@ -679,7 +679,7 @@ module tb_nas_ldpipe;
       $display("FAIL: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS: %0d cycles", CYCLES);
+    $display("TEST PASSED %0d cycles", CYCLES);
     $finish;
   end
 

@@ -1375,7 +1375,7 @@ module tb_nas_sq;
       $display("FAIL: %s, %0d errors", test_name, errors);
       $fatal(1);
     end
-    $display("PASS: %s", test_name);
+    $display("TEST PASSED %s", test_name);
     $finish;
   end
 
