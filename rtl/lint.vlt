@@ -80,3 +80,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: '
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'head_*'"           // atomics execute at the ROB head, not built in this release
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'l1inv_*'"          // reservation clear on invalidation, not built in this release
 lint_off -rule UNUSEDPARAM -file "*rtl/nas_ldpipe.v" -match "Parameter is not used: 'PIPE_ID'"     // read only by the bound checker, which checks the grant parity of its pipe
+lint_off -rule DECLFILENAME -file "*dv/nas_tb_*.svh"  // each testbench include file holds several small classes of one model, named by their role rather than by the file

@@ -124,8 +124,9 @@ module nas_ldpipe_sva (
   function automatic logic killed(input logic [TID_W-1:0] thread,
                                   input logic [ROB_TAG_W-1:0] rob_tag);
     logic [ROB_TAG_W-1:0] diff;
-    diff = rob_tag - alloc_flush_rob_tag_f1;
-    return alloc_flush_f1 && (thread == alloc_flush_thread_f1) && !diff[ROB_TAG_W-1];
+    diff = rob_tag - $sampled(alloc_flush_rob_tag_f1);
+    return $sampled(alloc_flush_f1) && (thread == $sampled(alloc_flush_thread_f1)) &&
+           !diff[ROB_TAG_W-1];
   endfunction
 
   logic res_writes;

@@ -154,9 +154,9 @@ module nas_lq_sva (
     logic found;
     found = 1'b0;
     for (int e = 0; e < LQ_ENTRIES; e++) begin
-      if (lq_valid[e] && flag_valid[e] && !lq_flush_kill[e] &&
-          (lq_thread[e*TID_W+:TID_W] == thread) &&
-          (lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] == rob_tag)) begin
+      if ($sampled(lq_valid[e]) && $sampled(flag_valid[e]) && !$sampled(lq_flush_kill[e]) &&
+          ($sampled(lq_thread[e*TID_W+:TID_W]) == thread) &&
+          ($sampled(lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W]) == rob_tag)) begin
         found = 1'b1;
       end
     end
@@ -170,8 +170,9 @@ module nas_lq_sva (
     logic found;
     found = 1'b0;
     for (int e = 0; e < LQ_ENTRIES; e++) begin
-      if (lq_valid[e] && store_flags[e] && (lq_thread[e*TID_W+:TID_W] == thread) &&
-          (lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] == rob_tag)) begin
+      if ($sampled(lq_valid[e]) && store_flags[e] &&
+          ($sampled(lq_thread[e*TID_W+:TID_W]) == thread) &&
+          ($sampled(lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W]) == rob_tag)) begin
         found = 1'b1;
       end
     end

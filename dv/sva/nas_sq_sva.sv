@@ -139,15 +139,15 @@ module nas_sq_sva (
   // Helpers
   // ===========================================================================
   function automatic logic [TAG_W-1:0] tag_of(input logic [SQ_IDX_W-1:0] idx);
-    return sq_tag[int'(idx)*TAG_W+:TAG_W];
+    return $sampled(sq_tag[int'(idx)*TAG_W+:TAG_W]);
   endfunction
 
   function automatic logic [TID_W-1:0] thread_of(input logic [SQ_IDX_W-1:0] idx);
-    return sq_thread[int'(idx)*TID_W+:TID_W];
+    return $sampled(sq_thread[int'(idx)*TID_W+:TID_W]);
   endfunction
 
   function automatic logic [ROB_TAG_W-1:0] rob_of(input logic [SQ_IDX_W-1:0] idx);
-    return sq_rob_tag[int'(idx)*ROB_TAG_W+:ROB_TAG_W];
+    return $sampled(sq_rob_tag[int'(idx)*ROB_TAG_W+:ROB_TAG_W]);
   endfunction
 
   function automatic logic younger_or_equal(input logic [ROB_TAG_W-1:0] a,
