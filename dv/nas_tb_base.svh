@@ -138,6 +138,8 @@
     endcase
   endfunction
 
+  typedef class nas_inst;
+
   // ===========================================================================
   // Program op
   // ===========================================================================
@@ -159,10 +161,20 @@
     int        data_delay;
     bit        skipped;
     bit        probe;
+    // replay of a reference trace
+    bit        has_exp;
+    bit [63:0] exp_value;
+    int        writer;
+    bit        warm;
+    bit        seen;
+    bit        fwd_case;
+    int        named;
+    nas_inst   last_inst;
 
     function new();
       op_delay   = -1;
       data_delay = -1;
+      writer     = -1;
     endfunction
 
     function bit is_mem();
@@ -265,6 +277,7 @@
     longint    ack_cycle;
     int        write_stamp;
     bit        wrote;
+    bit        forwarded;
 
     function new(nas_op o, int s);
       op     = o;

@@ -50,6 +50,10 @@
     bit                interval_touched;
     int                first_fwd_pair;
 
+    // replay of a reference trace
+    string             trace_name;
+    int                trace_loads;
+
     // program generation
     bit [63:0]         pc_base[THREADS];
     int                block_no[THREADS];
@@ -84,7 +88,7 @@
       first_fwd_pair = -1;
       pc_base[0]     = 64'h0000_0000_8000_0000;
       pc_base[1]     = 64'h0000_0000_8040_0000;
-      vif.rst_n      = 1'b0;
+      vif.rst_n      = 1'b1;
       release_at     = 4;
       in_reset       = 1'b0;
       drive_garbage();
@@ -537,7 +541,13 @@
           probe_enable        = 1'b1;
         end
         default: begin
-          fail($sformatf("unknown test %s", test));
+          if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
+            trace_name          = test.substr(7, test.len() - 1);
+            knobs.ops[1]        = 0;
+            knobs.pct_present   = 100;
+            knobs.pct_dr_retry  = 0;
+            knobs.permille_inv  = 0;
+          end else fail($sformatf("unknown test %s", test));
         end
       endcase
       if (test == "reset_traffic") begin
@@ -590,7 +600,8 @@
           exp_control = 64'h1;
         end
         default: begin
-          for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
+          if (trace_name != "") load_trace(trace_name);
+          else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
             void'(regs.write(REG_EPOCH_INTERVAL, 64'd700));
             exp_interval     = 64'd700;
@@ -598,6 +609,64 @@
           end
         end
       endcase
+    endfunction
+
+    // Thread 0 runs the trace in program order. Its data are kept as they
+    // are, because the trace's load values come from them.
+    function void load_trace(string name);
+      string     path;
+      string     line;
+      int        fd;
+      int        lineno;
+      int        last_writer[bit [55:0]];
+      int        pc_count[bit [63:0]];
+      path = {"dv/tests/cases/", name, ".trace"};
+      fd   = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open the reference trace %s", path));
+        return;
+      end
+      lineno = 0;
+      while ($fgets(line, fd) != 0) begin
+        string     kind;
+        bit [63:0] pc;
+        bit [63:0] addr;
+        bit [63:0] data;
+        int        size;
+        int        sign;
+        nas_op     op;
+        lineno++;
+        if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+        if ($sscanf(line, "%s %h %d %d %h %h", kind, pc, size, sign, addr, data) != 6 ||
+            !(kind == "L" || kind == "S") || size < 0 || size > 3) begin
+          fail($sformatf("%s:%0d: unparsed line", path, lineno));
+          break;
+        end
+        if (kind == "S") begin
+          op = rob.add_op(0, KIND_STORE, 2'(size), 1'b0, addr, data, pc, draw(1, 2));
+          for (int k = 0; k < (1 << size); k++) last_writer[addr[55:0]+56'(k)] = op.index;
+        end else begin
+          int w;
+          op = rob.add_op(0, KIND_LOAD, 2'(size), 1'(sign), addr, 64'h0, pc, draw(1, 2));
+          op.has_exp   = 1'b1;
+          op.exp_value = data;
+          w = -1;
+          for (int k = 0; k < (1 << size); k++) begin
+            int lw;
+            lw = last_writer.exists(addr[55:0]+56'(k)) ? last_writer[addr[55:0]+56'(k)] : -1;
+            if (k == 0) w = lw;
+            else if (lw != w) w = -1;
+          end
+          op.writer = w;
+          if (pc_count.exists(pc)) pc_count[pc]++;
+          else pc_count[pc] = 1;
+          op.warm = pc_count[pc] > 2;
+          trace_loads++;
+        end
+      end
+      $fclose(fd);
+      if (rob.prog[0].size() == 0) fail($sformatf("the reference trace %s holds no op", path));
+      note($sformatf("trace %s: %0d ops, %0d loads", path, rob.prog[0].size(), trace_loads));
     endfunction
 
     function void build_pairs();
@@ -1001,6 +1070,21 @@
         "reset_traffic": need("reset_in_traffic", 3);
         default: ;
       endcase
+      if (trace_name != "") begin
+        real rate;
+        if (rf.trace_loads != longint'(trace_loads))
+          fail($sformatf("%0d of the %0d loads of the trace were checked", rf.trace_loads,
+                         trace_loads));
+        rate = rf.case_n == 0 ? 0.0 : 100.0 * real'(rf.case_fwd) / real'(rf.case_n);
+        $display("FORWARD trace %s: %0d warm forwarding cases, %0d forwarded without an ordering flush (%0.1f%%), %0d missed (target 97%%)",
+                 trace_name, rf.case_n, rf.case_fwd, rate, rf.case_n - rf.case_fwd);
+        if (trace_name != "mixed") begin
+          if (rf.case_n == 0) fail("no warm forwarding case in the trace");
+          else if (rate < 97.0)
+            fail($sformatf("%0.1f%% of the warm forwarding cases forwarded without an ordering flush, below the target of 97%%",
+                           rate));
+        end
+      end
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

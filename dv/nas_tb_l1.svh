@@ -431,9 +431,11 @@
       end
       starve[t] = 0;
 
+      // A drain cannot be the resend before the refusal was answered, which
+      // keeps a later store with the same payload apart from it.
       if (refused[t]) begin
         s = cs[t][refused_idx[t]];
-        if (!payload_matches(s, a, d, m)) begin
+        if (!payload_matches(s, a, d, m) || refused_resp[t] == NEVER || refused_resp[t] >= cycle) begin
           k = -1;
           for (int i = refused_idx[t] + 1; i < cs[t].size(); i++)
             if (payload_matches(cs[t][i], a, d, m)) begin

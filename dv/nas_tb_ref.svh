@@ -23,6 +23,11 @@
     longint    fwd_min;
     longint    fwd_max;
 
+    // forwarding cases of a replayed trace
+    longint    case_n;
+    longint    case_fwd;
+    longint    trace_loads;
+
     function new(nas_l1 l, nas_stats s);
       l1      = l;
       stats   = s;
@@ -125,8 +130,16 @@
 
       // latency classes: a load with all bytes from one store that had not
       // reached the L1 at its request must have forwarded
+      if (ld.op.has_exp) begin
+        trace_loads++;
+        if (ld.wb_data != ld.op.exp_value)
+          fail($sformatf("load %s wrote back %h, the reference trace gives %h", ld.describe(),
+                         ld.wb_data, ld.op.exp_value));
+      end
+
       if (all_store && one_store && !(single.drain_seen && single.first_drain_cycle < r.at)) begin
         longint lat;
+        ld.forwarded = 1'b1;
         lat = ld.wb_cycle - (r.at - 1);
         stats.bump("ref_load_forwarded");
         fwd_n++;
@@ -141,6 +154,7 @@
         if (lat < hit_min) hit_min = lat;
         if (lat > hit_max) hit_max = lat;
       end
+      count_case(ld);
     endfunction
 
     // =========================================================================
@@ -161,6 +175,21 @@
         end
       end
       stats.bump("ref_final_bytes", n);
+    endfunction
+
+    // A warm load whose bytes all come from one store is a forwarding case
+    // when its committed value came from that store while it was still
+    // undrained, or when an ordering flush named it while that store was
+    // still undrained at its first dispatch. A load that read the L1 after
+    // the store had drained is no case. The case counts as forwarded only
+    // when no ordering flush ever named the load.
+    function void count_case(nas_inst ld);
+      if (!ld.op.warm || ld.op.writer < 0) return;
+      if (!ld.forwarded && !(ld.op.named != 0 && ld.op.fwd_case)) return;
+      case_n++;
+      if (ld.forwarded && ld.op.named == 0) case_fwd++;
+      else if (case_n - case_fwd <= 20)
+        $display("MISS   load %s named by an ordering flush", ld.describe());
     endfunction
 
     function void print_latency();

@@ -340,6 +340,13 @@
           fail($sformatf("testbench reused live tag %0d of thread %0d", op.tag, t));
         live[t][op.tag] = x;
         rob[t].push_back(x);
+        op.last_inst    = x;
+        if (x.is_load() && !op.seen) begin
+          nas_inst w;
+          op.seen = 1'b1;
+          w = (op.writer >= 0) ? prog[t][op.writer].last_inst : null;
+          op.fwd_case = w != null && !w.acked;
+        end
         disp_ptr[t] = op.index + 1;
         acc_prev[s] = x;
         log($sformatf("accept %s", x.describe()));
@@ -807,6 +814,7 @@
         ordf_tag[t]     = tag;
         if (v && drv_ordf_ready[t]) begin
           log($sformatf("ordering-flush transfer thread %0d tag %0d", t, tag));
+          if (x != null) x.op.named++;
           ordf_transfers++;
           stats.bump("ordf_transfer");
           answer_wait[t]  = 1'b1;

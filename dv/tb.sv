@@ -122,9 +122,13 @@ module tb;
   // Inputs change one and two time units after the rising edge and outputs
   // are sampled one unit before the next edge, so the testbench never races
   // the design's own edge.
+  // Reset falls one unit after time zero, so that it is a real edge for the
+  // asynchronous reset even when the design starts from random values.
   initial begin
     env = new(bus);
     env.start();
+    #1;
+    bus.rst_n = 1'b0;
     forever begin
       @(posedge clk);
       #1;
