@@ -278,6 +278,7 @@
     int        write_stamp;
     bit        wrote;
     bit        forwarded;
+    bit        ordf_covered;
 
     function new(nas_op o, int s);
       op     = o;

@@ -274,6 +274,7 @@
       rob.sample_writeback();
       rob.sample_completion();
       rob.sample_ordf();
+      rob.check_reported_store();
       l1.sample_inval();
       l1.sample_drain();
       l1.sample_drain_resp();

@@ -68,6 +68,7 @@
     longint            ordf_transfers;
 
     longint            last_progress;
+    nas_inst           cmpl_store;
 
     function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s, nas_l1 l, nas_ref r);
       vif   = v;
@@ -774,6 +775,7 @@
         fail($sformatf("%s completed before its address and data arrived", x.describe()));
       else if (x.data_cycle < x.op_cycle) stats.bump("cmpl_store_data_before_address");
       stats.bump("cmpl_store");
+      cmpl_store = x;
     endfunction
 
     // =========================================================================
@@ -799,6 +801,10 @@
             fail($sformatf("ordf_valid[%0d] dropped while its load (tag %0d) was not flushed",
                            t, ordf_tag[t]));
         end
+        if (v)
+          for (int i = 0; i < rob[t].size(); i++)
+            if (rob[t][i].is_load() && tag_younger_eq(rob[t][i].op.tag, tag))
+              rob[t][i].ordf_covered = 1'b1;
         if (v) begin
           x = live[t][tag];
           if (answer_wait[t])
@@ -822,6 +828,43 @@
           answer_since[t] = cycle;
           answer_due[t]   = answer_now[t] ? cycle : cycle + answer_delay[t];
           if (answer_now[t]) stats.bump("ordf_answer_same_cycle");
+        end
+      end
+    endfunction
+
+    // A younger load that wrote back a value without the bytes of a store
+    // that is reported now must be requested no later than this cycle.
+    // Loads behind a store with no address yet are left out, because their
+    // youngest writer is not known.
+    function void check_reported_store();
+      nas_inst s;
+      int      t;
+      int      at;
+      s          = cmpl_store;
+      cmpl_store = null;
+      if (s == null || s.flushed) return;
+      t  = s.op.thread;
+      at = -1;
+      for (int i = 0; i < rob[t].size(); i++) if (rob[t][i] == s) at = i;
+      if (at < 0) return;
+      for (int i = at + 1; i < rob[t].size(); i++) begin
+        nas_inst l;
+        l = rob[t][i];
+        if (l.is_store() && !l.op_sent) break;
+        if (!l.is_load() || !l.wb_done || l.wb_trap || l.ordf_covered) continue;
+        for (int k = 0; k < l.op.bytes(); k++) begin
+          bit [55:0] b;
+          bit        younger;
+          b = l.op.addr[55:0] + 56'(k);
+          if (!s.op.covers(b)) continue;
+          younger = 1'b0;
+          for (int j = at + 1; j < i; j++)
+            if (rob[t][j].is_store() && rob[t][j].op.covers(b)) younger = 1'b1;
+          if (younger || l.wb_data[8*k+:8] == s.op.store_byte(b)) continue;
+          fail($sformatf("%s wrote back %h without the bytes of %s, reported now, and no ordering-flush request names it",
+                         l.describe(), l.wb_data, s.describe()));
+          l.ordf_covered = 1'b1;
+          break;
         end
       end
     endfunction
