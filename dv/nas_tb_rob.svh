@@ -69,6 +69,7 @@
 
     longint            last_progress;
     nas_inst           cmpl_store;
+    nas_inst           stale_wait[THREADS][$];
 
     function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s, nas_l1 l, nas_ref r);
       vif   = v;
@@ -95,6 +96,7 @@
         answer_wait[t]       = 1'b0;
         prev_flush[t]        = 1'b0;
         ready_low_at[t]      = -1;
+        stale_wait[t].delete();
         hold_commit[t]       = 1'b0;
         truncate_on_flush[t] = 1'b0;
         withhold[t]          = 1'b0;
@@ -835,11 +837,21 @@
     // A younger load that wrote back a value without the bytes of a store
     // that is reported now must be requested no later than this cycle.
     // Loads behind a store with no address yet are left out, because their
-    // youngest writer is not known.
+    // youngest writer is not known. While the thread waits for the flush
+    // that answers a transfer its request must stay low, so such a load must
+    // be requested in the cycle after that flush instead.
     function void check_reported_store();
       nas_inst s;
       int      t;
       int      at;
+      for (int u = 0; u < THREADS; u++) begin
+        if (answer_wait[u]) continue;
+        foreach (stale_wait[u][i])
+          if (!stale_wait[u][i].flushed && !stale_wait[u][i].ordf_covered)
+            fail($sformatf("%s, left stale by a store reported while a transfer waited, is not requested in the cycle after the answering flush",
+                           stale_wait[u][i].describe()));
+        stale_wait[u].delete();
+      end
       s          = cmpl_store;
       cmpl_store = null;
       if (s == null || s.flushed) return;
@@ -861,6 +873,10 @@
           for (int j = at + 1; j < i; j++)
             if (rob[t][j].is_store() && rob[t][j].op.covers(b)) younger = 1'b1;
           if (younger || l.wb_data[8*k+:8] == s.op.store_byte(b)) continue;
+          if (answer_wait[t]) begin
+            stale_wait[t].push_back(l);
+            break;
+          end
           fail($sformatf("%s wrote back %h without the bytes of %s, reported now, and no ordering-flush request names it",
                          l.describe(), l.wb_data, s.describe()));
           l.ordf_covered = 1'b1;
