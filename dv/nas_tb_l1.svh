@@ -26,7 +26,6 @@
     // lines
     bit                present[bit [49:0]];
     bit [49:0]         recent[$];
-    bit [49:0]         force_inv[$];
 
     // MSHRs and fills
     bit                mshr_busy[MSHRS];
@@ -37,7 +36,6 @@
     // load ports
     nas_l1_req         ld_pend[PIPES][$];
     nas_l1_req         ld_hist[PIPES][$];
-    bit [1:0]          force_ld[$];
     bit                prev_sel[PIPES];
 
     // drain
@@ -53,8 +51,6 @@
     int                refusal_id[THREADS];
     int                starve[THREADS];
     nas_dr_resp        dr_pend[$];
-    bit [1:0]          force_dr[$];
-    int                force_dr_ready;
 
     // drain request held from the previous cycle
     bit                prev_valid;
@@ -80,7 +76,6 @@
       knobs      = k;
       stats      = s;
       next_stamp = 1;
-      force_dr_ready = -1;
       reset_port_state();
     endfunction
 
@@ -204,15 +199,11 @@
         vif.l1dr_resp_mshr   = drv_dr_resp.status == ST_MISS ? drv_dr_resp.mshr : 4'h0;
       end
 
-      if (force_dr_ready >= 0) drv_dr_ready = force_dr_ready[0];
-      else drv_dr_ready = pct(knobs.pct_dr_ready);
+      drv_dr_ready = pct(knobs.pct_dr_ready);
       vif.l1dr_req_ready = drv_dr_ready;
 
       drv_inv = 1'b0;
-      if (force_inv.size() != 0) begin
-        drv_inv      = 1'b1;
-        drv_inv_line = force_inv.pop_front();
-      end else if (permille(knobs.permille_inv) && recent.size() != 0) begin
+      if (permille(knobs.permille_inv) && recent.size() != 0) begin
         drv_inv = 1'b1;
         if (vif.l1dr_req_valid === 1'b1 && pct(knobs.pct_inv_drain))
           drv_inv_line = vif.l1dr_req_addr[55:6];
@@ -242,8 +233,7 @@
           fail($sformatf("l1ld_req_addr[%0d] %h has bits 2 to 0 set", p, req[p].word));
         if (!prev_sel[p])
           fail($sformatf("L1 request on pipe %0d without a select on that pipe in the previous cycle", p));
-        if (force_ld.size() != 0) req[p].status = force_ld.pop_front();
-        else if (!line_present(req[p].word[55:6])) req[p].status = ST_MISS;
+        if (!line_present(req[p].word[55:6])) req[p].status = ST_MISS;
         else if (pct(knobs.pct_ld_replay)) req[p].status = ST_REPLAY;
         else req[p].status = ST_HIT;
         touch(req[p].word[55:6]);
@@ -484,8 +474,7 @@
       r.idx   = send_ptr[t];
       r.store = s;
       if (drv_inv && drv_inv_line == a[55:6]) stats.bump("l1_drain_inv_same_cycle");
-      if (force_dr.size() != 0) r.status = force_dr.pop_front();
-      else if (!line_present(a[55:6])) r.status = ST_MISS;
+      if (!line_present(a[55:6])) r.status = ST_MISS;
       else if (pct(knobs.pct_dr_retry)) r.status = ST_RETRY;
       else r.status = ST_ACK;
       if (r.status == ST_MISS) begin

@@ -17,7 +17,6 @@
     bit                withhold[THREADS];
     bit                spread_stale;
     bit                first_slot_thread0;
-    bit                hold_commit[THREADS];
     bit                truncate_on_flush[THREADS];
 
     // live ops in program order
@@ -97,7 +96,6 @@
         prev_flush[t]        = 1'b0;
         ready_low_at[t]      = -1;
         stale_wait[t].delete();
-        hold_commit[t]       = 1'b0;
         truncate_on_flush[t] = 1'b0;
         withhold[t]          = 1'b0;
         disp_limit[t]        = 1 << 30;
@@ -541,7 +539,6 @@
     function bit committable(nas_inst x, bit ov, bit [7:0] otag);
       int t;
       t = x.op.thread;
-      if (hold_commit[t]) return 1'b0;
       if (x.trapped()) return 1'b0;
       if (x.is_load() && !(x.wb_done && !x.wb_trap)) return 1'b0;
       if (x.is_store() && !(x.cmpl_done && !x.cmpl_trap)) return 1'b0;
