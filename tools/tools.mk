@@ -33,6 +33,13 @@ SIM_CHECK       = $(SIM_EXE) sim --lint-only $(SIM_FILES)
 SIM_RUN         = $(SIM_EXE) sim $(SIM_FILES) --seed $(1) \
                   --two-state=random --two-state-module $(DUT_TOP) $(2)
 
+# One line of the unit test list: $(call SIM_UNIT_RUN,TOP,LIST,SEED,PLUSARGS),
+# with $(call SIM_UNIT_CHECK,TOP,LIST) as its compile check. The unit starts
+# from X in four states, because with the two-state part the atomics unit's
+# checker failed a_quiet_in_reset at the first clock edge of its test.
+SIM_UNIT_CHECK  = $(SIM_EXE) sim --lint-only --timescale $(TIMESCALE) -f $(2) --top $(1)
+SIM_UNIT_RUN    = $(SIM_EXE) sim --timescale $(TIMESCALE) -f $(2) --top $(1) --seed $(3) $(4)
+
 # Log lines of a failed build or run, beside the exit code
 SIM_BUILD_ERROR_RE := ^[^ :]+:[0-9]+: error:
 SIM_RUN_ERROR_RE   := ^(ERROR|FATAL):
