@@ -315,15 +315,28 @@ endif
 # Mutants
 # -----------------------------------------------------------------------------
 # Each mutant is applied to a copy of the sources under build/mutants and run
-# against its own test. Only a failing test counts as a kill.
+# against its own test: a line of the unit test list in the simulator, or a
+# line of the top-level list. Only a failing testbench counts as a kill. The
+# results go to build/mutants/results.rst, or to the file that MUTANT_RESULTS
+# names (dv/mutants/results.rst is the recorded copy).
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_WAIVERS := dv/mutants/waivers.tsv
+MUTANT_RESULTS ?= $(MUTANT_DIR)/results.rst
+
+# Wall-clock limit of one mutant's build and run in seconds; the unit tests
+# take under 10 s each
+MUTANT_TIMEOUT ?= 120
+
 mutants: check-tools
-	@MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(RUN_TIMEOUT) \
-	MUTANT_TEST_LIST=$(TEST_LIST) \
+	@MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	MUTANT_TEST_LIST=$(TEST_LIST) MUTANT_UNIT_LIST=$(UNIT_LIST) \
 	MUTANT_SIM_CHECK='$(SIM_CHECK)' \
 	MUTANT_SIM_RUN='$(call SIM_RUN,@SEED@,+test=@TEST@ +seed=@SEED@)' \
+	MUTANT_UNIT_CHECK='$(call SIM_UNIT_CHECK,@TOP@,@LIST@)' \
+	MUTANT_UNIT_RUN='$(call SIM_UNIT_RUN,@TOP@,@LIST@,@SEED@,+test=@TEST@ +seed=@SEED@)' \
 	MUTANT_BUILD_ERROR_RE='$(SIM_BUILD_ERROR_RE)' \
 	MUTANT_RUN_ERROR_RE='$(SIM_RUN_ERROR_RE)' \
-	dv/mutants/run.py dv/mutants/mutants.tsv
+	python3 dv/mutants/run.py --waivers $(MUTANT_WAIVERS) --results $(MUTANT_RESULTS) $(MUTANT_TABLE)
 
 # -----------------------------------------------------------------------------
 # Clean

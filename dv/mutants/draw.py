@@ -33,7 +33,9 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "seed", "unit
 
 CONTROL_NAME = re.compile(
     r"valid|vld|ready|rdy|state|fsm|enable|grant|gnt|stall|flush|full|empty|busy|"
-    r"(^|_)(en|req|ack|push|pop)(_|$)"
+    r"live|kill|take|commit|ptr|head|tail|count|cnt|credit|done|pending|wait|trap|"
+    r"free|turn|replay|drain|"
+    r"(^|_)(en|req|ack|push|pop|run)(_|$)"
 )
 RESET_NAME = re.compile(r"rst|reset")
 SKIP_START = re.compile(
@@ -76,6 +78,41 @@ def strip_comments(lines):
             code += text[position:]
             break
         yield number, code.rstrip("\n")
+
+
+def declared_names(lines):
+    """Nets and variables of the file, so a generate condition can be told apart."""
+    names = set()
+    pattern = re.compile(r"^\s*(input|output|inout|wire|reg|logic|integer)\b([^;]*)")
+    for text in lines:
+        match = pattern.match(text)
+        if match:
+            body = re.sub(r"\[[^\]]*\]", " ", match.group(2)).split("=")[0]
+            names.update(name for name in IDENT.findall(body)
+                         if name not in ("wire", "reg", "logic", "signed"))
+    return names
+
+
+def reset_branch_lines(numbered_code):
+    """Numbers of the lines inside an if (!rst_n) begin ... end branch."""
+    inside = set()
+    depth = 0
+    for number, code in numbered_code:
+        tokens = re.findall(r"\b(begin|end)\b", code)
+        if depth > 0:
+            # the line that closes the branch may open the else branch
+            for token in tokens:
+                depth += 1 if token == "begin" else -1
+                if depth == 0:
+                    break
+            if depth > 0:
+                inside.add(number)
+            continue
+        match = re.match(r"^\s*(end\s+else\s+|else\s+)?if\s*\(([^)]*)\)\s*begin\b", code)
+        if match and IDENT.findall(match.group(2)) and \
+                all(RESET_NAME.search(name) for name in IDENT.findall(match.group(2))):
+            depth = 1
+    return inside
 
 
 def multi_bit_names(lines):
@@ -225,16 +262,24 @@ def candidates(rtl_dir, excludes):
         with open(path) as handle:
             lines = handle.read().split("\n")
         wide_names = multi_bit_names(lines)
-        for number, code in strip_comments(lines):
+        signals = declared_names(lines)
+        numbered_code = list(strip_comments(lines))
+        in_reset = reset_branch_lines(numbered_code)
+        for number, code in numbered_code:
             text = lines[number - 1]
             if "\t" in text or not code.strip() or code.strip() != text.strip():
+                continue
+            # the reset branch is left out: its mutants only break reset
+            if number in in_reset:
                 continue
             parts = statement_parts(code)
             if parts is None:
                 continue
-            # the reset branch is left out: its mutants only break reset
             condition = IDENT.findall(code[parts[2]:parts[3]])
             if parts[0] == "if" and condition and all(RESET_NAME.search(name) for name in condition):
+                continue
+            # a generate condition reads parameters only and is fixed at elaboration
+            if parts[0] in ("if", "case") and not any(name in signals for name in condition):
                 continue
             names = IDENT.findall(code)
             control = parts[0] in ("if", "case", "assign") and any(CONTROL_NAME.search(name) for name in names)
@@ -341,13 +386,34 @@ def read_tests(path):
     return tests
 
 
-def test_for(unit, tests, overrides, default_test):
+def read_unit_tests(path):
+    """Unit test lines as (top, name) with name unit:TOP:TEST:SEED."""
+    tests = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                fields = text.split()
+                if len(fields) == 4 and not fields[0].startswith("#"):
+                    top, _list, test, seed = fields
+                    tests.append((top, "unit:%s:%s:%s" % (top, test, seed)))
+    return tests
+
+
+def test_for(unit, tests, unit_tests, overrides, default_test):
+    """The unit's own smoke test first, then a top-level test named after it."""
     if unit in overrides:
         name = overrides[unit]
     else:
-        name = next((test for test, _seed in tests if unit in test.split("_")), default_test)
+        name = next((test for top, test in unit_tests if top == "tb_nas_" + unit), None)
+        if name is None:
+            name = next((test for test, _seed in tests if unit in test.split("_")), default_test)
     if name is None:
         sys.exit("draw: no test for unit %s; give --test %s=NAME or --default-test" % (unit, unit))
+    if name.startswith("unit:"):
+        fields = name.split(":")
+        if len(fields) != 4 or (fields[1], name) not in unit_tests:
+            sys.exit("draw: %s is not a line of the unit test list" % name)
+        return name, fields[3]
     seed = next((seed for test, seed in tests if test == name), "1")
     return name, seed
 
@@ -373,13 +439,29 @@ HEADER = """\
 # mutants.tsv : deliberate test bugs for make mutants
 # =============================================================================
 #
-# Every row is a deliberate test bug. make mutants applies it to a copy of the
-# sources under build/mutants and runs the named test there; the RTL in rtl/
-# never contains it. A failing test kills the mutant, while a build error or a
-# wall-clock time-out does not. The rows were drawn by dv/mutants/draw.py with
-# shuf. Later draws only add rows, and a row is removed only when it does not
-# build or its line is gone.
+# Generated by dv/mutants/draw.py. These rows are deliberate test bugs. make
+# mutants applies each one to a copy of the sources under build/mutants and
+# runs the named test there. They are never applied to the product, and rtl/
+# never holds one. A test of the form unit:TOP:TEST:SEED is a line of the unit
+# test list dv/unit/units.txt, any other name a line of dv/tests.txt.
+#
+# A failing testbench kills the mutant (a check, an assertion or the cycle
+# watchdog), while a build error or a wall-clock time-out does not. Later
+# draws only add rows, and a row is removed only when it does not build or its
+# line is gone.
 """
+
+
+def source_commit(rtl_dir):
+    """Commit of the drawn sources, marked when rtl/ differs from it."""
+    try:
+        commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], capture_output=True,
+                                text=True, check=True).stdout.strip()
+        dirty = subprocess.run(["git", "status", "--porcelain", "--", rtl_dir], capture_output=True,
+                               text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown"
+    return commit + (" with local changes" if dirty else "")
 
 
 def main():
@@ -387,6 +469,7 @@ def main():
     parser.add_argument("--rtl-dir", default="rtl")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--tests", default="dv/tests.txt")
+    parser.add_argument("--unit-tests", default="dv/unit/units.txt")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     parser.add_argument("--seed", default=None, help="seed of shuf's random source")
@@ -400,6 +483,7 @@ def main():
     seed = args.seed or secrets.token_hex(8)
     overrides = dict(item.split("=", 1) for item in args.test)
     tests = read_tests(args.tests)
+    unit_tests = read_unit_tests(args.unit_tests)
     existing = read_table(args.table) if os.path.exists(args.table) else []
     taken = {(row["file"], int(row["line"])) for row in existing}
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
@@ -426,7 +510,7 @@ def main():
             new = apply_operator(operator, code, parts, control, wide_names)
             if new is not None and new != code:
                 break
-        test, test_seed = test_for(unit, tests, overrides, args.default_test)
+        test, test_seed = test_for(unit, tests, unit_tests, overrides, args.default_test)
         out.append(
             ["m%02d" % mutant_id, path, str(number), text.strip(), new.strip(), operator, test, test_seed, unit, cls]
         )
@@ -434,8 +518,9 @@ def main():
     with open(args.table, "a") as handle:
         if not existing:
             handle.write(HEADER)
-        handle.write("# Draw with seed %s from %s, leaving out %s\n" % (
-            seed, " ".join(sorted({row[2] for row in rows})), " ".join(dropped) or "no file"))
+        handle.write("# Draw with seed %s at commit %s from %s, leaving out %s\n" % (
+            seed, source_commit(args.rtl_dir), " ".join(sorted({row[2] for row in rows})),
+            " ".join(dropped) or "no file"))
         if not existing:
             handle.write("\t".join(COLUMNS) + "\n")
         for row in out:

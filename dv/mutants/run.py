@@ -3,10 +3,13 @@
 # run.py : applies each mutant to a copy and runs its test
 # =============================================================================
 #
-# The simulator commands come from the Makefile through the environment:
-# MUTANT_SIM_CHECK builds the testbench, MUTANT_SIM_RUN runs one test with
-# @TEST@ and @SEED@ in place of its name and seed.
+# The simulator commands come from the Makefile through the environment.
+# MUTANT_SIM_CHECK builds the top-level testbench and MUTANT_SIM_RUN runs one
+# line of the test list, with @TEST@ and @SEED@ in place of its name and seed.
+# MUTANT_UNIT_CHECK and MUTANT_UNIT_RUN do the same for a line of the unit test
+# list, with @TOP@ and @LIST@ in place of its top and file list as well.
 
+import argparse
 import concurrent.futures
 import os
 import re
@@ -17,6 +20,8 @@ import time
 
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "seed", "unit", "class"]
 SKIP = {"build", ".git"}
+MAX_WAIVERS = 2
+TOP_LISTS = ["rtl/nas_lsu_sim.f", "dv/tb.f"]
 
 
 # -----------------------------------------------------------------------------
@@ -33,14 +38,18 @@ ROOT = os.getcwd()
 WORK = os.path.join(ROOT, setting("MUTANT_DIR"))
 JOBS = int(setting("MUTANT_JOBS"))
 TIMEOUT = int(setting("MUTANT_TIMEOUT"))
+TEST_LIST = setting("MUTANT_TEST_LIST")
+UNIT_LIST = setting("MUTANT_UNIT_LIST")
 SIM_CHECK = setting("MUTANT_SIM_CHECK")
 SIM_RUN = setting("MUTANT_SIM_RUN")
+UNIT_CHECK = setting("MUTANT_UNIT_CHECK")
+UNIT_RUN = setting("MUTANT_UNIT_RUN")
 BUILD_ERROR = re.compile(setting("MUTANT_BUILD_ERROR_RE"), re.MULTILINE)
 RUN_ERROR = re.compile(setting("MUTANT_RUN_ERROR_RE"), re.MULTILINE)
 
 
 # -----------------------------------------------------------------------------
-# Table
+# Table, test lists and waivers
 # -----------------------------------------------------------------------------
 def read_table(path):
     if not os.path.isfile(path):
@@ -64,6 +73,126 @@ def read_table(path):
     return rows
 
 
+def read_lines(path):
+    if not os.path.isfile(path):
+        sys.exit("mutants: %s is missing" % path)
+    with open(path) as handle:
+        return [(number, text.split()) for number, text in enumerate(handle, start=1)
+                if text.strip() and not text.lstrip().startswith("#")]
+
+
+def read_unit_list(path):
+    """Maps (top, test, seed) to the line's file list."""
+    lines = {}
+    for number, fields in read_lines(path):
+        if len(fields) != 4:
+            sys.exit("mutants: %s:%d: unparsed line" % (path, number))
+        top, file_list, test, seed = fields
+        lines[(top, test, seed)] = file_list
+    return lines
+
+
+def read_test_list(path):
+    return {(fields[0], fields[1]) for _number, fields in read_lines(path) if len(fields) >= 2}
+
+
+def read_waivers(path, rows):
+    """Maps a mutant id to the written reason it is waived."""
+    waivers = {}
+    if not os.path.exists(path):
+        return waivers
+    ids = {row["id"] for row in rows}
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 2 or fields[0] not in ids or not fields[1].strip():
+                sys.exit("mutants: %s:%d: unparsed waiver (id, tab, reason)" % (path, number))
+            waivers[fields[0]] = fields[1].strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit("mutants: %s waives %d mutants, at most %d may be waived" % (path, len(waivers), MAX_WAIVERS))
+    return waivers
+
+
+def list_files(file_list, seen=None):
+    """Source files that a file list reads, following -f and -F."""
+    seen = set() if seen is None else seen
+    files = set()
+    if file_list in seen or not os.path.isfile(file_list):
+        return files
+    seen.add(file_list)
+    with open(file_list) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            nested = words[index + 1]
+            if word == "-F":
+                nested = os.path.join(os.path.dirname(file_list), nested)
+            files |= list_files(os.path.normpath(nested), seen)
+            index += 2
+            continue
+        if word in ("-v", "-y") and index + 1 < len(words):
+            files.add(os.path.normpath(words[index + 1]))
+            index += 2
+            continue
+        if not word.startswith(("+", "-")):
+            files.add(os.path.normpath(word))
+        index += 1
+    return files
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+class Test:
+    """One line of a test list, with the commands that build and run it."""
+
+    def __init__(self, row, unit_lines, top_tests):
+        self.name = row["test"]
+        self.seed = row["seed"]
+        self.problem = None
+        if self.name.startswith("unit:"):
+            fields = self.name.split(":")
+            if len(fields) != 4:
+                self.problem = "unparsed unit test %s" % self.name
+                return
+            _kind, top, test, seed = fields
+            if seed != self.seed:
+                self.problem = "seed column %s differs from the test's seed %s" % (self.seed, seed)
+                return
+            file_list = unit_lines.get((top, test, seed))
+            if file_list is None:
+                self.problem = "%s is not a line of %s" % (self.name, UNIT_LIST)
+                return
+            substitute = {"@TOP@": top, "@LIST@": file_list, "@TEST@": test, "@SEED@": seed}
+            self.check = fill(UNIT_CHECK, substitute)
+            self.run = fill(UNIT_RUN, substitute)
+            self.sources = list_files(file_list)
+        else:
+            if (self.name, self.seed) not in top_tests:
+                self.problem = "%s seed %s is not a line of %s" % (self.name, self.seed, TEST_LIST)
+                return
+            substitute = {"@TEST@": self.name, "@SEED@": self.seed}
+            self.check = fill(SIM_CHECK, substitute)
+            self.run = fill(SIM_RUN, substitute)
+            self.sources = set()
+            for file_list in TOP_LISTS:
+                self.sources |= list_files(file_list)
+
+    @property
+    def key(self):
+        return (self.name, self.seed)
+
+
+def fill(command, substitute):
+    for word, value in substitute.items():
+        command = command.replace(word, value)
+    return command
+
+
 # -----------------------------------------------------------------------------
 # Copy, apply, build and run
 # -----------------------------------------------------------------------------
@@ -82,20 +211,35 @@ def make_copy(name):
     return folder
 
 
+def find_line(lines, number, old):
+    """Index of the mutant's line: its own number, else the nearest line with its text."""
+    index = number - 1
+    if index < len(lines) and lines[index].strip() == old:
+        return index, ""
+    matches = [position for position, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None, ""
+    nearest = min(matches, key=lambda position: abs(position - index))
+    return nearest, "line moved from %d to %d" % (number, nearest + 1)
+
+
 def apply_mutant(folder, row):
+    """Returns (problem, note): problem ends the row as not judged."""
     path = os.path.join(folder, row["file"])
     if not os.path.isfile(path):
-        return "file gone"
+        return "file gone", ""
+    if row["old"] == row["new"]:
+        return "the new text equals the old text", ""
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+    index, note = find_line(lines, int(row["line"]), row["old"])
+    if index is None:
+        return "line gone", ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return None
+    return None, note
 
 
 def shell(command, folder, log):
@@ -114,79 +258,214 @@ def shell(command, folder, log):
             return None
 
 
-def run_test(folder, test, seed):
-    """Returns (outcome, detail) with outcome pass, fail, build-error or time-out."""
-    if shell(SIM_CHECK, folder, os.path.join(folder, "build_check.log")) != 0:
-        return "build-error", "the testbench does not build"
+def first_failure(text):
+    """The first failure message of a log, with the scope line that follows it."""
+    lines = text.split("\n")
+    for index, line in enumerate(lines):
+        if RUN_ERROR.match(line) or line.startswith("TEST FAILED"):
+            message = line.strip()
+            if index + 1 < len(lines) and lines[index + 1].strip().startswith("Time:"):
+                message += " " + lines[index + 1].strip()
+            return re.sub(r"\s+", " ", message)[:200]
+    return ""
+
+
+def run_test(folder, test):
+    """Returns (outcome, detail), outcome one of pass, fail, build-error, time-out, no-verdict."""
+    code = shell(test.check, folder, os.path.join(folder, "build_check.log"))
+    if code is None:
+        return "time-out", "wall-clock time-out of %d s in the build check" % TIMEOUT
+    if code != 0:
+        return "build-error", "does not build"
     log = os.path.join(folder, "run.log")
-    command = SIM_RUN.replace("@TEST@", test).replace("@SEED@", seed)
-    code = shell(command, folder, log)
+    code = shell(test.run, folder, log)
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
         return "time-out", "wall-clock time-out of %d s" % TIMEOUT
     if BUILD_ERROR.search(text):
         return "build-error", "build error in the run"
+    failure = first_failure(text)
+    if failure:
+        return "fail", failure
     if code != 0:
-        return "fail", "exit code %d" % code
-    if "TEST FAILED" in text:
-        return "fail", "TEST FAILED line"
-    if RUN_ERROR.search(text):
-        return "fail", "error message"
+        return "no-verdict", "the simulator exited %d without a failure message" % code
     if not re.search(r"^TEST PASSED( |$)", text, re.MULTILINE):
-        return "fail", "no TEST PASSED line"
+        return "no-verdict", "no TEST PASSED line and no failure message"
     return "pass", ""
 
 
-def baseline(key):
-    test, seed = key
-    folder = make_copy("base_%s_%s" % (test, seed))
-    return run_test(folder, test, seed)
-
-
-def judge(row, base):
+def baseline(test):
     start = time.time()
+    folder = make_copy("base_%s_%s" % (re.sub(r"[^\w.-]", "_", test.name), test.seed))
+    outcome, detail = run_test(folder, test)
+    return outcome, detail, time.time() - start
+
+
+def judge(row, test, base):
+    start = time.time()
+    if test.problem:
+        return "not judged", test.problem, 0.0
+    if row["file"] not in test.sources:
+        return "not judged", "the test's file lists do not read %s" % row["file"], 0.0
     if base[0] != "pass":
-        return "not judged", "test fails without the mutant (%s)" % base[1], 0
+        return "not judged", "the test fails without the mutant (%s)" % base[1], 0.0
     folder = make_copy(row["id"])
-    problem = apply_mutant(folder, row)
+    problem, note = apply_mutant(folder, row)
     if problem:
-        return "not judged", problem, 0
-    outcome, detail = run_test(folder, row["test"], row["seed"])
-    seconds = int(time.time() - start)
+        return "not judged", problem, 0.0
+    outcome, detail = run_test(folder, test)
+    seconds = time.time() - start
+    detail = "; ".join(part for part in (note, detail) if part)
     if outcome == "fail":
         return "killed", detail, seconds
     if outcome == "pass":
-        return "survived", "", seconds
+        return "survived", detail, seconds
     return "not judged", detail, seconds
+
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+def rst_table(header, body):
+    widths = [max(len(str(cells[column])) for cells in [header] + body) for column in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)).rstrip(), rule]
+    for cells in body:
+        lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(cells, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines)
+
+
+def literal(text):
+    return "``%s``" % text if text else ""
+
+
+def write_results(path, table, rows, results, waivers, bases, seconds):
+    units = sorted({row["unit"] for row in rows})
+    summary = []
+    for unit in units + ["all"]:
+        picked = [result for row, result in zip(rows, results) if unit in (row["unit"], "all")]
+        summary.append([unit, len(picked)] + [sum(1 for result in picked if result[0] == state)
+                                              for state in ("killed", "survived", "waived", "not judged")])
+    detail_rows = []
+    for row, (result, detail, _seconds) in zip(rows, results):
+        detail_rows.append([row["id"], row["unit"], row["class"], "%s:%s" % (row["file"], row["line"]),
+                            row["operator"], row["test"], result, detail.replace("`", "'") or "-"])
+    base_rows = [[test.name, test.seed, outcome, "%.1f" % base_seconds, detail or "-"]
+                 for test, (outcome, detail, base_seconds) in bases]
+
+    text = []
+    text.append(".. Generated by dv/mutants/run.py from %s by make mutants. Do not edit." % table)
+    text.append("")
+    text.append("==============")
+    text.append("Mutant Results")
+    text.append("==============")
+    text.append("")
+    text.append("1. Summary")
+    text.append("==========")
+    text.append("")
+    text.append("Every mutant of the table was applied to a copy of the sources and run")
+    text.append("against its own test. A failing testbench (a check, an assertion or the")
+    text.append("cycle watchdog) kills it. A build error, a wall-clock time-out of %d s or a" % TIMEOUT)
+    text.append("run that ends without a verdict leaves it not judged. The run took %d s" % round(seconds))
+    text.append("with %d jobs on a machine with %d processors." % (JOBS, os.cpu_count() or 0))
+    text.append("")
+    text.append("The results of each unit are given in the following table.")
+    text.append("")
+    text.append(rst_table(["Unit", "Drawn", "Killed", "Survived", "Waived", "Not judged"], summary))
+    text.append("")
+    text.append("2. Mutants")
+    text.append("==========")
+    text.append("")
+    text.append("The result of every mutant is given in the following table, with the")
+    text.append("first failure message of a killed one.")
+    text.append("")
+    text.append(rst_table(["Id", "Unit", "Class", "Line", "Operator", "Test", "Result", "Detail"],
+                          detail_rows))
+    text.append("")
+    text.append("3. Waivers")
+    text.append("==========")
+    text.append("")
+    if waivers:
+        text.append("The waived survivors and the reason for each are given in the following")
+        text.append("table.")
+        text.append("")
+        text.append(rst_table(["Id", "Reason"], [[key, waivers[key]] for key in sorted(waivers)]))
+    else:
+        text.append("No mutant is waived.")
+    text.append("")
+    text.append("4. Tests Without Mutants")
+    text.append("========================")
+    text.append("")
+    text.append("Each named test was first run on an unchanged copy, with the following")
+    text.append("results. The seconds include the build.")
+    text.append("")
+    text.append(rst_table(["Test", "Seed", "Result", "Seconds", "Detail"], base_rows))
+    text.append("")
+    with open(path, "w") as handle:
+        handle.write("\n".join(text))
 
 
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: run.py TABLE")
-    rows = read_table(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Runs every mutant of the table against its test.")
+    parser.add_argument("table")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--results", default=None, help="results file, by default in MUTANT_DIR")
+    parser.add_argument("--only", action="append", default=[], help="run only this mutant id")
+    args = parser.parse_args()
+
+    start = time.time()
+    rows = read_table(args.table)
+    waivers = read_waivers(args.waivers, rows)
+    if args.only:
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            sys.exit("mutants: no mutant %s in %s" % (" ".join(unknown), args.table))
+        rows = [row for row in rows if row["id"] in args.only]
+    unit_lines = read_unit_list(UNIT_LIST)
+    top_tests = read_test_list(TEST_LIST)
     os.makedirs(WORK, exist_ok=True)
 
-    keys = sorted({(row["test"], row["seed"]) for row in rows})
+    tests = [Test(row, unit_lines, top_tests) for row in rows]
+    distinct = {}
+    for test in tests:
+        if not test.problem:
+            distinct.setdefault(test.key, test)
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        bases = dict(zip(keys, pool.map(baseline, keys)))
-        results = list(pool.map(lambda row: judge(row, bases[(row["test"], row["seed"])]), rows))
+        keys = sorted(distinct)
+        bases = dict(zip(keys, pool.map(lambda key: baseline(distinct[key]), keys)))
+        results = list(pool.map(
+            lambda pair: judge(pair[0], pair[1], bases.get(pair[1].key, ("pass", ""))), zip(rows, tests)))
 
-    counts = {"killed": 0, "survived": 0, "not judged": 0}
+    final = []
+    for row, (result, detail, seconds) in zip(rows, results):
+        if row["id"] in waivers:
+            if result != "survived":
+                sys.exit("mutants: %s is waived but %s" % (row["id"], result))
+            result = "waived"
+        final.append((result, detail, seconds))
+
+    counts = {"killed": 0, "survived": 0, "waived": 0, "not judged": 0}
     report = os.path.join(WORK, "report.tsv")
     with open(report, "w") as handle:
         handle.write("id\tunit\tclass\toperator\ttest\tseed\tresult\tseconds\tdetail\n")
-        for row, (result, detail, seconds) in zip(rows, results):
+        for row, (result, detail, seconds) in zip(rows, final):
             counts[result] += 1
-            print("%-10s  %-4s  %-8s  %-7s  %-16s  %-24s  %s" % (
-                result, row["id"], row["unit"], row["class"], row["operator"], row["test"], detail))
+            print("%-10s  %-4s  %-7s  %-7s  %-16s  %-28s  %5.1f s  %s" % (
+                result, row["id"], row["unit"], row["class"], row["operator"], row["test"], seconds, detail))
             handle.write("\t".join([row["id"], row["unit"], row["class"], row["operator"], row["test"],
-                                    row["seed"], result, str(seconds), detail]) + "\n")
-    print("mutants: %d killed, %d survived, %d not judged (report in %s)" % (
-        counts["killed"], counts["survived"], counts["not judged"], os.path.relpath(report, ROOT)))
+                                    row["seed"], result, "%.1f" % seconds, detail]) + "\n")
+    seconds = time.time() - start
+    results_path = args.results or os.path.join(WORK, "results.rst")
+    write_results(results_path, args.table, rows, final, waivers,
+                  [(distinct[key], bases[key]) for key in sorted(bases)], seconds)
+    print("mutants: %d killed, %d survived, %d waived, %d not judged in %d s (%s)" % (
+        counts["killed"], counts["survived"], counts["waived"], counts["not judged"], round(seconds),
+        os.path.relpath(results_path, ROOT)))
     sys.exit(0 if counts["survived"] == 0 and counts["not judged"] == 0 else 1)
 
 
