@@ -18,21 +18,24 @@ when a model reports an error, when a run passes 300 s, or when the checker or
 compiler is missing. Build products go to ``$(BUILD_DIR)/model``
 (``/work/build/model`` unless ``BUILD_DIR`` is set).
 
-The models are listed below.
+The files are listed below.
 
-============================  ==================================================
-File                          Contents
-============================  ==================================================
-``model/l1_messages.m``       Messages between the load-store unit, the L1 and
-                              a second core: loads, fills, drains, invalidations,
-                              LR/SC reservation
-``model/ordering_pipe.m``     Dispatch, scheduling matrix, load pipe c0 to c4,
-                              resolution and pre-commit searches, searched-store
-                              filter, drain, commit and flush, cycle by cycle
-``model/model.mk``            Make rules for the four runs of Section 7
-``model/run_model.sh``        Runs one checker binary with a time limit and
-                              judges its log
-============================  ==================================================
+==============================  ================================================
+File                            Contents
+==============================  ================================================
+``model/l1_messages.m``         Messages between the load-store unit, the L1
+                                and a second core: loads, fills, drains,
+                                invalidations, LR/SC reservation
+``model/ordering_pipe.m``       Dispatch, scheduling matrix, load pipe c0 to
+                                c4, resolution and pre-commit searches,
+                                searched-store filter, drain, commit and flush,
+                                cycle by cycle
+``model/model.mk``              Make rules for the runs of Sections 5 and 7
+``model/run_model.sh``          Runs one checker binary with a time limit and
+                                judges its log
+``model/alternative_rules.py``  Writes a copy of a model with one rule
+                                changed, for the runs of Section 5
+==============================  ================================================
 
 Every message that arrives in a state that does not expect it stops the check
 with an ``assert`` naming the message. Deadlock is checked by a ``liveness``
@@ -48,11 +51,13 @@ Contents
 --------
 
 The model holds two threads, one L1 line that contains the reserved granule,
-two MSHR ids, one load port and one drain port. Thread 0 runs LR, SC and a
-store to the granule in program order. Thread 1 runs a load and two stores to
-the same granule. The second core appears only through invalidations, and each
-invalidation is taken to be followed by a write of the second core. The line
-may start present or absent.
+two MSHR ids, one load port and one drain port. Thread 0 runs a store, LR, SC
+and a second store to the granule in program order. The SC executes once the LR
+is done and the older store is acked. Thread 1 runs a load and three stores to
+the same granule, so that up to two of its drains are in flight behind a third.
+The second core appears only through invalidations, and each invalidation is
+taken to be followed by a write of the second core. The line may start present
+or absent.
 
 The messages and the rules that the model enforces are listed below.
 
@@ -135,7 +140,7 @@ With ``THREADS = 2`` thread 0 runs S0 L0 L1 or L0 S0 L1 and thread 1 runs S1,
 dispatched first or last, which gives four programs. All ops go to word A.
 ``FILTER_ALIAS`` (default ``true``) puts A and B in one filter bucket.
 
-The pipeline follows the plan cycle by cycle, as listed below.
+The pipeline follows the architecture cycle by cycle, as listed below.
 
 =============  =================================================================
 Stage          Model
@@ -152,8 +157,8 @@ c2             One SQ entry read through the FP, one compare. Forward when the
                store is valid, same thread, older, completed, same word and
                covering the load. Partial overlap waits for that store's ack.
                Recheck marks resolved. Filter wait decided.
-c3             L1 answer: hit or miss (a miss waits for a free-running wake).
-               Bound on a hit or a forward.
+c3             L1 answer: hit, or miss or replay (the load waits until a wake
+               the checker chooses). Bound on a hit or a forward.
 c4             Writeback.
 =============  =================================================================
 
@@ -166,7 +171,8 @@ Commit takes up to two ops a cycle with at most one store, in order, and stops
 at the load named by a pending ordering-flush request. Committed stores drain
 in order, pipelined, with the write at acceptance and the SQ entry freed at the
 ack two cycles later. A refused drain (miss or retry) arms the L1's
-refuse-until-resent state for its thread. The ROB takes an ordering-flush
+refuse-until-resent state for its thread, and rule L5 marks the later drains in
+flight as stale. The ROB takes an ordering-flush
 request at once and flushes the load and every younger op of its thread.
 
 With two threads, a drain accepted from one thread enters the coherence search
@@ -185,6 +191,8 @@ Forwarding only within a thread                     assert
 Drains acked in order, each store written once      assert
 Stale drain copy never acked                        assert
 Filter count equals the searched, undrained stores  invariant
+No request, refuse state or filter count is left   invariant
+when every op is done
 Two threads: a value from the other thread is       assert at commit
 coherence-later than the own youngest store, and
 same-address loads read in coherence order
@@ -207,15 +215,17 @@ one refusal followed by a resend at any later cycle. Queue entries are fixed
 per op, so free lists, wrap bits and entry reuse are not modelled.
 
 Flushes at any uncommitted op (branch mispredictions) are enabled by
-``MISPREDICT_FLUSH``. They are off in ``make model`` because the state space
-grows past the time limit, so only ordering flushes are checked there. A
-flush in the same cycle as a search is reached only through ordering flushes.
+``MISPREDICT_FLUSH``. They are off in ``make model`` because that run takes
+longer than the 300 s limit, so only ordering flushes are checked there, and a
+flush in the same cycle as a search is reached only through them. The run with
+``MISPREDICT_FLUSH`` is the separate target ``model-ordering-pipe-mispredict``
+(limit 900 s) and is reported in Section 7.
 
 Decided rules
 =============
 
-The models needed the rules below beyond what the plan states. Each is written
-as it should appear in the interface specification.
+The models needed the rules below beyond what the architecture states. Each is
+written as it should appear in the interface specification.
 
 L1 interface
 ------------
@@ -233,9 +243,10 @@ L2    The L1 fixes a drain's answer in its acceptance cycle. A drain that will
       thread and SQ index. While armed, every other drain of that thread is
       answered retry, whatever the line state, and does not move the arming.
       A drain that carries the armed index disarms it and is answered afresh.
-L3    A load or drain that found its line absent, and whose MSHR fill was
-      signalled before its response cycle, is answered replay (load) or
-      retry (drain), never miss.
+L3    A miss response names the MSHR that the line holds in the response
+      cycle. When the line holds none, because the fill of the MSHR it had
+      at acceptance was signalled before the response cycle, the answer is
+      replay (load) or retry (drain).
 L4    A miss with a fill of the same MSHR in the same cycle leaves a waiting
       drain ready, as it does a load.
 L5    A miss or retry response marks as stale every later drain of the same
@@ -295,49 +306,63 @@ L1 message model
 ----------------
 
 With ``SC_EXEMPT = false`` the model finds the deadlock of T1. An SC that was
-refused, and whose reservation was then cleared, fails and is never sent
-again, so the refuse-until-resent state armed by its refusal retries every
-later drain of the thread. Rules L6 and L7 remove it, and the model passes
+refused, and whose reservation was then cleared, fails and is never sent again,
+so the refuse-until-resent state armed by its refusal retries every later drain
+of the thread. The reservation can be lost by an invalidation or, as in T1, by
+a drain of the other thread. Rules L6 and L7 remove it, and the model passes
 with them.
 
-An earlier form of the model rewound the thread to its oldest unacknowledged
-store on every refusal, as the plan describes. The model found T2, in which a
-retry of a later drain, arriving in the cycle the refused store is sent again,
-rewinds past the new copy, so one store is written twice. Rule L5 fixes it.
-Writing the model also needed rules L2 and L3 (an L1 that decided at the
-response could not know which later drains to retry).
+A copy of the model without stale marks, which rewinds the thread to its oldest
+unacknowledged store on every refusal, as the drain rule was first written,
+fails with T2 (Section 5.2 gives the run). A retry of a later drain, arriving
+in the cycle in which the refused store is sent again, rewinds past the new
+copy, so one store is written twice. Rule L5 fixes it. Writing the model also
+needed rules L2 and L3, because an L1 that fixed its answer only at the
+response could not know which later drains to retry.
 
 Ordering pipe model
 -------------------
 
-The model finds no error in the rules of Section 4.2. To see that its checks
-can fail, alternative rules were tried on edited copies of the model outside
-the repository. These runs are not part of ``make model``. They were measured
-while other runs shared the machine, so their times are indicative only.
+The model finds no error in the rules of Section 4.2. To show that its checks
+can fail, ``make -f model/model.mk model-alternatives`` runs copies of the
+models with one rule changed (deliberate test changes made by
+``model/alternative_rules.py``, never part of the models) and requires each
+result below. The copies are built as ``alt_l1_NAME`` from the L1 message
+model and ``alt_pipe_NAME`` from the ordering pipe model.
 
-=======================================  ==========  =========  =====  =========
-Alternative                              Result      States     Time   Test case
-=======================================  ==========  =========  =====  =========
-Mark left in c2 resolved next cycle      data error  68,694     6 s    T3
-Full forward never waits on filter       data error  237,490    13 s   T4
-No filter wait                           data error  68,439     6 s    T5
-Pre-commit search does not search        data error  84,886     7 s    T6
-No coherence search, two threads         CoRR error  217,319    7 s    T7
-Row write beats column clear, program 1  deadlock    366,363    67 s   T8
-Report does not wait for marks           pass        1,059,989  171 s  none
-Coherence search at the drain ack        pass        1,089,580  228 s  none
-=======================================  ==========  =========  =====  =========
+=========================  =======  ====================  =========  =====  ====
+Copy                       Rule     Result                States     Time   Test
+=========================  =======  ====================  =========  =====  ====
+``stale_marks_off``        L5       duplicate ack         9,423      0 s    T2
+``mark_late``              O2       wrong load value      28,351     0 s    T3
+``exempt_always``          O4       wrong load value      174,526    3 s    T4
+``no_filter``              O4       wrong load value      42,389     0 s    T5
+``no_precommit_search``    search   wrong load value      25,399     1 s    T6
+``no_coherence``           O8       loads out of order    187,625    4 s    T7
+``row_beats_clear``        O9       deadlock              366,363    64 s   T8
+``report_ignores_marks``   report   pass                  1,059,989  129 s  none
+``coherence_at_ack``       O8       pass                  544,790    112 s  none
+=========================  =======  ====================  =========  =====  ====
 
-The coherence-search run used an earlier two-thread program list of eight
-programs (thread 1's store at each of the four dispatch positions), which was
-cut to four to stay within the time limit.
+In ``mark_late`` a mark left in c2 is resolved only at a later c2. In
+``exempt_always`` a full forward never waits on the filter. In ``no_filter`` no
+load waits on the filter. In ``no_precommit_search`` the pre-commit search
+counts its store in the filter but flags no load. ``no_coherence`` and
+``coherence_at_ack`` run with two threads, without the coherence search of
+drain writes and with it moved to the ack. ``row_beats_clear`` masks the row
+with the completion state at the start of the D2 cycle and runs program 1
+only. ``report_ignores_marks`` reports a store to the ROB without waiting for
+its recheck marks. The checker searches with several threads, so the trace it
+prints for a failing copy can differ from run to run. The tests of Section 6
+each describe one such trace.
 
 The report does not need to wait for recheck marks with the latencies of the
-plan, because a marked load reaches writeback two cycles after c2 and its flag
-blocks commit one cycle after c2. The wait is kept as margin. The coherence
-search gives the same result at acceptance and at the ack, because a load bound
-by the ack cycle made its L1 read before acceptance. Rule O8 keeps it at
-acceptance so that it does not depend on the drain response latency.
+architecture. A marked load resolves its mark at c2, its flag becomes a
+request two cycles later, and the load cannot commit before the cycle after
+that. The wait is kept as margin. The coherence search gives the same result
+at acceptance and at the ack, because a load bound by the ack cycle made its L1
+read before acceptance. Rule O8 keeps it at acceptance so that it does not
+depend on the drain response latency.
 
 Directed tests
 ==============
@@ -348,34 +373,35 @@ from the first dispatch. All addresses are one 8-byte word A unless noted.
 T1, refused SC followed by later stores
 ---------------------------------------
 
-Stimulus. Thread 0 runs LR A, SC A, then a store to A. The LR hits. The SC is
-sent to the drain port while the reservation is valid, and the L1 invalidates
-A in the same cycle, so the SC is refused (the MSHR taken for it fills one
-cycle later, so the answer two cycles after acceptance is a retry, rule L3).
-The SC finds the reservation clear at its response and fails. The younger
-store commits and drains.
+Stimulus. Line A starts absent. Thread 0 runs a store to A, LR A, SC A and a
+second store to A. Thread 1 stores to A. Thread 1's first drain misses in
+cycle 0 and the line fills in cycle 2. In cycle 3 the LR is sent and hits, and
+thread 0's first store is sent and acked. In cycle 6 the SC is sent with the
+reservation valid and is refused with a retry. In cycle 7 thread 1's drain to A
+is accepted, which clears the reservation. In cycle 8 the SC's retry arrives,
+the SC finds the reservation clear and fails, and the second store commits.
 
-Expected. The SC reports failure and the younger store is acked after the line
-is filled again, without further SC traffic.
+Expected. The SC reports failure, and the second store of thread 0 is acked
+once the L1 stops refusing it for its own reasons.
 
-Seen without rules L6 and L7. The L1 answers retry to every drain of thread 0
-from then on, and the store never drains.
+Seen without rules L6 and L7. From cycle 9 on the L1 answers retry to every
+drain of thread 0, and the second store never drains.
 
 T2, retry of a later drain in the cycle of a resend
 ---------------------------------------------------
 
-Stimulus. Line A is absent. Thread 1 sends store ST0 to A in cycle 0 (the L1
-allocates an MSHR and will refuse it) and ST1 in cycle 1 (retry, refuse-until-
-resent). The MSHR fills in cycle 1, so ST0's response in cycle 2 is retry
-(rule L3). ST0 is sent again in cycle 3 and acked. ST1's retry arrives in
-cycle 3.
+Stimulus. Line A starts absent. Thread 1 sends store ST0 in cycle 0 and the
+L1 answers miss in cycle 2. In cycle 2 thread 1 sends ST1, which the L1
+retries because ST0 armed the refuse-until-resent state. The line fills in
+cycle 3. ST0 is sent again in cycle 4 and acked, and ST1's retry arrives in
+the same cycle.
 
-Expected. ST0 is written once, ST1 after it, and ST1's response in cycle 3 is
-ignored as stale.
+Expected. ST1's copy sent in cycle 2 is stale, because it left in the cycle of
+ST0's refusal, so its retry is ignored. ST0 is written once and ST1 after it.
 
-Seen with the rewind to the oldest unacknowledged store on every refusal. ST1's
-retry rewinds thread 1 to ST0 again, ST0's ack in cycle 5 arrives for a store
-the unit has already set back to unsent, and ST0 is sent and written a second
+Seen with a rewind on every refusal. ST1's retry in cycle 4 rewinds thread 1
+to ST0 and drops the record of ST0's new copy. ST0's ack in cycle 6 arrives for
+a store the unit has set back to unsent, and ST0 is sent and written a second
 time.
 
 T3, search in the c2 cycle of a load
@@ -460,22 +486,26 @@ issues.
 Results
 =======
 
-The figures below were measured with ``make -f model/model.mk model`` on one
-machine with 8 cores, with no other job running. The checker uses every core
-for the search and one core for the final liveness pass. Times are wall-clock
-seconds of each run as printed by the target. The whole target, including
-generation and compilation, took 276 s.
+The figures below were measured with ``make -f model/model.mk model`` and, for
+the last row, ``make -f model/model.mk model-ordering-pipe-mispredict``, on one
+machine with 8 cores and no other job running. The checker uses every core for
+the search and one core for the final liveness pass. Times are the wall-clock
+seconds of each run as printed by the target. The whole ``model`` target,
+including generation and compilation, took 303 s.
 
-==============================  ============  ==========  ======  =============
-Run                             Result        States      Rules   Time
-==============================  ============  ==========  ======  =============
-``l1_messages``                 pass          8,901       66,214  3 s
-``l1_messages_no_sc_exempt``    T1 found      9,947       73,292  5 s
-``ordering_pipe``               pass          990,183     1.94 M  130 s
-``ordering_pipe_two_thread``    pass          555,454     1.17 M  112 s
-==============================  ============  ==========  ======  =============
+==================================  ==========  =========  ==========  =====
+Run                                 Result      States     Rules       Time
+==================================  ==========  =========  ==========  =====
+``l1_messages``                     pass        39,423     401,894     16 s
+``l1_messages_no_sc_exempt``        T1 found    41,216     414,968     20 s
+``ordering_pipe``                   pass        990,183    1,939,760   131 s
+``ordering_pipe_two_thread``        pass        555,454    1,165,048   109 s
+``ordering_pipe_mispredict``        pass        3,990,130  10,128,080  411 s
+==================================  ==========  =========  ==========  =====
 
-The limit of each run is 300 s. The two ordering runs leave less than half of
-it free on this machine, and a machine with fewer cores will take longer. If
-the limit is reached, the program list of Section 3.1 is the part to shorten,
-and this section must say so.
+The limit of each run in ``make model`` is 300 s, and the mispredict run has
+its own limit of 900 s because it does not fit in 300 s. The two ordering runs
+of ``make model`` use less than half of the limit on this machine, and a
+machine with fewer cores will take longer. If the limit is reached, the
+program list of Section 3.1 is the part to shorten, and this section must say
+so.

@@ -19,10 +19,10 @@ const
 
 const
   MSHR_COUNT     : 2;
-  STORE_SLOTS    : 2;
+  STORE_SLOTS    : 3;
   NO_SLOT        : STORE_SLOTS;
   SC_THREAD      : 0;
-  SC_SLOT        : 0;
+  SC_SLOT        : 1;
 
 type
   thread_t       : 0..1;
@@ -70,7 +70,8 @@ type
 -- -----------------------------------------------------------------------------
 
 var
-  -- LSU: thread 0 runs LR, SC, store; thread 1 runs a load and two stores
+  -- LSU: thread 0 runs a store, LR, SC and a store; thread 1 runs a load
+  -- and three stores
   ld             : array [thread_t] of load_entry_t;
   sq             : array [thread_t] of array [slot_t] of store_entry_t;
   resv           : boolean;
@@ -160,7 +161,7 @@ ruleset start_present : boolean do
       ld[t].state := LD_READY;
       undefine ld[t].mshr;
       for s : slot_t do
-        sq[t][s].state := (t = SC_THREAD ? ST_HOLD : ST_READY);
+        sq[t][s].state := (t = SC_THREAD & s >= SC_SLOT ? ST_HOLD : ST_READY);
         undefine sq[t][s].mshr;
       endfor;
       armed[t] := false;
@@ -286,10 +287,6 @@ do
       switch load_answer
         case LOAD_HIT:
           ld[t].state := LD_DONE;
-          if t = SC_THREAD then
-            -- LR commits, SC reaches the head of commit
-            sq[SC_THREAD][SC_SLOT].state := ST_READY;
-          endif;
         case LOAD_REPLAY:
           ld[t].state := LD_READY;
         case LOAD_MISS:
@@ -418,8 +415,15 @@ do
 
     -- SC finished, younger store commits
     if sc_release then
-      assert sq[SC_THREAD][1].state = ST_HOLD "store committed before the SC";
-      sq[SC_THREAD][1].state := ST_READY;
+      assert sq[SC_THREAD][SC_SLOT + 1].state = ST_HOLD
+        "store committed before the SC";
+      sq[SC_THREAD][SC_SLOT + 1].state := ST_READY;
+    endif;
+
+    -- SC executes at the head once the LR is done and older stores drained
+    if sq[SC_THREAD][SC_SLOT].state = ST_HOLD & ld[SC_THREAD].state = LD_DONE
+       & older_finished(SC_THREAD, SC_SLOT) then
+      sq[SC_THREAD][SC_SLOT].state := ST_READY;
     endif;
 
     -- reservation, clear beats set

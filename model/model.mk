@@ -3,25 +3,28 @@
 # Build and run the protocol models
 # ==============================================================================
 
-MODEL_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-BUILD_DIR       ?= /work/build
-MODEL_BUILD_DIR ?= $(BUILD_DIR)/model
-RUMUR           ?= rumur
-MODEL_CC        ?= gcc
-MODEL_CFLAGS    ?= -O2 -mcx16
-MODEL_LDLIBS    ?= -lpthread
-MODEL_TIMEOUT   ?= 300
+MODEL_DIR           := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+BUILD_DIR           ?= /work/build
+MODEL_BUILD_DIR     ?= $(BUILD_DIR)/model
+RUMUR               ?= rumur
+MODEL_CC            ?= gcc
+MODEL_CFLAGS        ?= -O2 -mcx16
+MODEL_LDLIBS        ?= -lpthread
+MODEL_TIMEOUT       ?= 300
+MODEL_LONG_TIMEOUT  ?= 900
 
 # Deadlock is checked by each model's own liveness property, so the checker's
 # stuttering test is off (a finished model idles in place).
-RUMUR_FLAGS     ?= --deadlock-detection off --pack-state off
+RUMUR_FLAGS         ?= --deadlock-detection off --pack-state off
 
-MODEL_RUN       := $(MODEL_DIR)/run_model.sh
-MODEL_NAMES     := l1_messages l1_messages_no_sc_exempt \
-                   ordering_pipe ordering_pipe_two_thread
+MODEL_RUN           := $(MODEL_DIR)/run_model.sh
+MODEL_NAMES         := l1_messages l1_messages_no_sc_exempt \
+                       ordering_pipe ordering_pipe_two_thread \
+                       ordering_pipe_mispredict
 
 .PHONY: model model-l1-messages model-sc-deadlock model-ordering-pipe \
-        model-ordering-pipe-two-thread
+        model-ordering-pipe-two-thread model-ordering-pipe-mispredict \
+        model-alternatives
 
 model: model-l1-messages model-sc-deadlock model-ordering-pipe \
        model-ordering-pipe-two-thread
@@ -49,6 +52,13 @@ $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.m: $(MODEL_DIR)/ordering_pipe.m
 	sed -e 's/^\(  THREADS *: *\)1;/\12;/' $< > $@
 	grep -q '^  THREADS *: *2;' $@
 
+# ROB flushes at any uncommitted op; longer than the model limit, so it is
+# not part of the model target
+$(MODEL_BUILD_DIR)/ordering_pipe_mispredict.m: $(MODEL_DIR)/ordering_pipe.m
+	mkdir -p $(@D)
+	sed -e 's/^\(  MISPREDICT_FLUSH *: *\)false;/\1true;/' $< > $@
+	grep -q '^  MISPREDICT_FLUSH *: *true;' $@
+
 # ------------------------------------------------------------------------------
 # Checker binaries
 # ------------------------------------------------------------------------------
@@ -59,7 +69,29 @@ $(MODEL_BUILD_DIR)/%.c: $(MODEL_BUILD_DIR)/%.m
 $(MODEL_BUILD_DIR)/%.verifier: $(MODEL_BUILD_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< $(MODEL_LDLIBS)
 
-.PRECIOUS: $(foreach n,$(MODEL_NAMES),$(MODEL_BUILD_DIR)/$(n).m \
+# ------------------------------------------------------------------------------
+# Alternative rules
+# ------------------------------------------------------------------------------
+
+# Deliberate test changes, each applied to a copy, that show the model fails
+# without a rule (see the findings in doc/protocol_models.rst)
+MODEL_ALT_SCRIPT    := $(MODEL_DIR)/alternative_rules.py
+MODEL_ALT_L1        := stale_marks_off
+MODEL_ALT_PIPE      := mark_late exempt_always no_filter no_precommit_search \
+                       no_coherence row_beats_clear report_ignores_marks \
+                       coherence_at_ack
+MODEL_ALT_NAMES     := $(addprefix alt_l1_,$(MODEL_ALT_L1)) \
+                       $(addprefix alt_pipe_,$(MODEL_ALT_PIPE))
+
+$(MODEL_BUILD_DIR)/alt_l1_%.m: $(MODEL_DIR)/l1_messages.m $(MODEL_ALT_SCRIPT)
+	mkdir -p $(@D)
+	python3 $(MODEL_ALT_SCRIPT) $* $< $@
+
+$(MODEL_BUILD_DIR)/alt_pipe_%.m: $(MODEL_DIR)/ordering_pipe.m $(MODEL_ALT_SCRIPT)
+	mkdir -p $(@D)
+	python3 $(MODEL_ALT_SCRIPT) $* $< $@
+
+.PRECIOUS: $(foreach n,$(MODEL_NAMES) $(MODEL_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).m \
            $(MODEL_BUILD_DIR)/$(n).c $(MODEL_BUILD_DIR)/$(n).verifier)
 
 # ------------------------------------------------------------------------------
@@ -79,3 +111,26 @@ model-ordering-pipe: $(MODEL_BUILD_DIR)/ordering_pipe.verifier
 model-ordering-pipe-two-thread: $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.verifier
 	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.log \
 	  $(MODEL_TIMEOUT) pass
+
+model-ordering-pipe-mispredict: $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.verifier
+	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.log \
+	  $(MODEL_LONG_TIMEOUT) pass
+
+MODEL_ALT_RUN        = sh $(MODEL_RUN) $(MODEL_BUILD_DIR)/$(1).verifier \
+                       $(MODEL_BUILD_DIR)/$(1).log $(MODEL_TIMEOUT)
+MODEL_WRONG_VALUE   := load returned a value other than its youngest older store
+
+model-alternatives: $(foreach n,$(MODEL_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).verifier)
+	$(call MODEL_ALT_RUN,alt_l1_stale_marks_off) asserts \
+	  "drain ack for a store not in flight"
+	$(call MODEL_ALT_RUN,alt_pipe_mark_late) asserts "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_exempt_always) asserts "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_no_filter) asserts "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_no_precommit_search) asserts \
+	  "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_no_coherence) asserts \
+	  "same-address loads returned values out of order"
+	$(call MODEL_ALT_RUN,alt_pipe_row_beats_clear) violates \
+	  "every op commits and every store drains"
+	$(call MODEL_ALT_RUN,alt_pipe_report_ignores_marks) pass
+	$(call MODEL_ALT_RUN,alt_pipe_coherence_at_ack) pass

@@ -1267,6 +1267,14 @@ end;
 invariant "filter counts the searched stores in the SQ"
   filter_consistent();
 
+invariant "nothing left behind when every op is done"
+  all_done()
+  -> (request = NO_LOAD
+      & (forall t : thread_t do
+           armed[t] = NO_STORE
+           & forall b : bucket_t do filt[t][b] = 0 end
+         end));
+
 liveness "every op commits and every store drains"
   all_done();
 

@@ -6,9 +6,11 @@
 #
 # usage: run_model.sh VERIFIER LOG TIMEOUT pass
 #        run_model.sh VERIFIER LOG TIMEOUT violates "PROPERTY"
+#        run_model.sh VERIFIER LOG TIMEOUT asserts "MESSAGE"
 #
-# "violates" runs a model with a switch flipped that must still show the
-# named property failing, so that the counterexample stays reproducible.
+# "violates" and "asserts" run a model with a rule changed that must still
+# fail the named liveness property or assertion, so that the counterexample
+# stays reproducible.
 
 set -u
 
@@ -32,12 +34,13 @@ elapsed=$(( $(date +%s) - start ))
 
 # summary line printed by the verifier
 states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]* states, [0-9][0-9]* rules fired in [0-9][0-9]*s\)\.$/\1/p' "$log" | tail -n 1)
-if [ -z "$states" ]; then
-  states="no state count"
+if [ "$status" -eq 124 ]; then
+  echo "$name: FAIL, stopped after $limit s"
+  exit 1
 fi
 
-if [ "$status" -eq 124 ]; then
-  echo "$name: FAIL, stopped after $limit s ($states)"
+if [ -z "$states" ]; then
+  echo "$name: FAIL, exit $status and no state count in $log"
   exit 1
 fi
 
@@ -58,6 +61,15 @@ case "$expect" in
       exit 0
     fi
     echo "$name: FAIL, expected \"$property\" to be violated, exit $status, see $log"
+    exit 1
+    ;;
+  asserts)
+    if [ "$status" -eq 1 ] \
+       && grep -q "Assertion failed: .*: $property\$" "$log"; then
+      echo "$name: counterexample reproduced ($property), $states, $elapsed s wall"
+      exit 0
+    fi
+    echo "$name: FAIL, expected assertion \"$property\", exit $status, see $log"
     exit 1
     ;;
   *)
