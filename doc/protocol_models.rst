@@ -191,8 +191,7 @@ Forwarding only within a thread                     assert
 Drains acked in order, each store written once      assert
 Stale drain copy never acked                        assert
 Filter count equals the searched, undrained stores  invariant
-No request, refuse state or filter count is left   invariant
-when every op is done
+Nothing left behind when every op is done           invariant
 Two threads: a value from the other thread is       assert at commit
 coherence-later than the own youngest store, and
 same-address loads read in coherence order
