@@ -477,7 +477,7 @@ cover "SC refused, then fails"
 cover "stale drain copy in flight"
   drain_c2.valid & drain_c2.stale;
 
-cover "miss answered in the cycle of its fill"
+cover "load miss answered while its MSHR is pending"
   load_c2.valid & !load_c2.present & mshr_valid;
 
 cover "everything finished"
