@@ -195,7 +195,10 @@ module nas_lq_ordf (
   // ===========================================================================
   // The named load must still be in the queue and must survive a flush of
   // this cycle. After a transfer the thread stays quiet until the flush that
-  // answers it, and may ask again in that flush cycle for a load it spares.
+  // answers it, one from the transferred tag or older, and may ask again in
+  // that flush cycle for a load it spares. A younger flush is not an answer.
+  reg  [NAS_THREADS*ROB_TAG_W-1:0]           sent_rob_tag_q;
+  wire [NAS_THREADS-1:0]                     answered;
   wire [NAS_THREADS-1:0]                     flush_here;
   wire [NAS_THREADS-1:0]                     req_killed;
   wire [NAS_THREADS-1:0]                     req_live;
@@ -211,17 +214,26 @@ module nas_lq_ordf (
                                   !rob_older(req_rob_tag_q[thread*ROB_TAG_W+:ROB_TAG_W],
                                              alloc_flush_rob_tag_f1);
       assign req_live[thread]   = |(req_entry_q[thread*LQ_ENTRIES+:LQ_ENTRIES] & entry_valid);
+      assign answered[thread]   = flush_here[thread] &&
+                                  !rob_older(sent_rob_tag_q[thread*ROB_TAG_W+:ROB_TAG_W],
+                                             alloc_flush_rob_tag_f1);
+
+      always @(posedge clk) begin
+        if (transfer[thread]) begin
+          sent_rob_tag_q[thread*ROB_TAG_W+:ROB_TAG_W] <= req_rob_tag_q[thread*ROB_TAG_W+:ROB_TAG_W];
+        end
+      end
     end
   endgenerate
 
-  assign ordf_valid = req_live & ~req_killed & (~blocked_q | flush_here);
+  assign ordf_valid = req_live & ~req_killed & (~blocked_q | answered);
   assign transfer   = ordf_valid & ordf_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_q <= {NAS_THREADS{1'b0}};
     end else begin
-      blocked_q <= transfer | (blocked_q & ~flush_here);
+      blocked_q <= transfer | (blocked_q & ~answered);
     end
   end
 

@@ -359,12 +359,24 @@ module nas_lq_sva (
     assign flush_here[t] = alloc_flush_f1 && (alloc_flush_thread_f1 == t);
   end
 
-  // waiting for the flush that answers a transfer
+  // waiting for the flush that answers a transfer, from its tag or older
+  logic [NAS_THREADS-1:0]           answer_here;
+  logic [NAS_THREADS*ROB_TAG_W-1:0] sent_tag_q;
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_answer
+    assign answer_here[t] = flush_here[t] &&
+                            !rob_older(sent_tag_q[t*ROB_TAG_W+:ROB_TAG_W], alloc_flush_rob_tag_f1);
+
+    always_ff @(posedge clk) begin
+      if (transfer[t]) sent_tag_q[t*ROB_TAG_W+:ROB_TAG_W] <= ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answered_q <= '0;
     end else begin
-      answered_q <= transfer | (answered_q & ~flush_here);
+      answered_q <= transfer | (answered_q & ~answer_here);
     end
   end
 
@@ -380,7 +392,7 @@ module nas_lq_sva (
 
     a_quiet_after_transfer :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ordf_valid[t] |-> !answered_q[t] || flush_here[t]);
+                     ordf_valid[t] |-> !answered_q[t] || answer_here[t]);
   end
 
   a_ordf_event :
