@@ -269,7 +269,16 @@ module nas_alloc_sva (
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  a_ready_low_in_reset: assert property (@(posedge clk) !rst_n |-> disp_ready == '0);
+  // Flops are reset at the first edge when the reset starts low without a
+  // falling edge, so that edge is not checked.
+  logic past_first_edge_q;
+
+  initial past_first_edge_q = 1'b0;
+
+  always @(posedge clk) past_first_edge_q <= 1'b1;
+
+  a_ready_low_in_reset: assert property (@(posedge clk)
+      past_first_edge_q && !rst_n |-> disp_ready == '0);
   a_hold_ack: assert property (@(posedge clk) disable iff (!rst_n)
       alloc_hold_ack == $past(pred_hold_req));
   a_hold_blocks: assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,7 +367,7 @@ module nas_alloc_sva (
                     store_head_q[sq_free_thread*TAG_W+:TAG_IDX_W])*SQ_IDX_W+:SQ_IDX_W] ==
       sq_free_idx);
   a_flush_reg: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_flush_f1 == $past(flush_valid) &&
+      $past(rst_n) |-> alloc_flush_f1 == $past(flush_valid) &&
       (!alloc_flush_f1 || (alloc_flush_thread_f1 == $past(flush_thread) &&
                            alloc_flush_rob_tag_f1 == $past(flush_rob_tag))));
   a_kill_only_f1: assert property (@(posedge clk) disable iff (!rst_n)

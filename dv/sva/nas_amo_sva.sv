@@ -129,9 +129,17 @@ module nas_amo_sva (
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  // Flops are reset at the first edge when the reset starts low without a
+  // falling edge, so that edge is not checked.
+  logic past_first_edge_q;
+
+  initial past_first_edge_q = 1'b0;
+
+  always @(posedge clk) past_first_edge_q <= 1'b1;
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
-                   !rst_n |-> !l1dr_req_valid && !amo_dr_ready && !cmpl_valid &&
+                   past_first_edge_q && !rst_n |-> !l1dr_req_valid && !amo_dr_ready && !cmpl_valid &&
                               !amo_sq_cmpl_ready && amo_disp_ready == '0);
 
   // ---------------------------------------------------------------------------
