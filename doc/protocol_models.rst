@@ -16,7 +16,7 @@ rules are in ``model/model.mk`` and work alone with
 ``make -f model/model.mk model`` from the repository root). The target fails
 when a model reports an error, when a run passes 300 s, or when the checker or
 compiler is missing. Build products go to ``$(BUILD_DIR)/model``
-(``/work/build/model`` unless ``BUILD_DIR`` is set).
+(``build/model`` under the repository unless ``BUILD_DIR`` is set).
 
 The files are listed below.
 

@@ -4,7 +4,7 @@
 # ==============================================================================
 
 MODEL_DIR           := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-BUILD_DIR           ?= /work/build
+BUILD_DIR           ?= build
 MODEL_BUILD_DIR     ?= $(BUILD_DIR)/model
 RUMUR               ?= rumur
 MODEL_CC            ?= gcc
