@@ -473,6 +473,26 @@ Ordering-flush transfer and flush in one    The flush may be the answer to
 cycle                                       the transfer
 ==========================================  ================================
 
+5.6 L1 rules settled by the protocol models
+-------------------------------------------
+
+The protocol models (see the protocol model document) required the
+following rules of the L1, which the testbench's L1 model follows.
+
+1. Within one cycle the L1 takes a load read first, then an invalidation,
+   then a drain write. A load request in the cycle in which its line is
+   invalidated may hit with the old data.
+2. A drain's answer is fixed when it is accepted. A refused drain starts the
+   refuse-until-resent period of its thread at acceptance, and only the
+   resend of that same store ends it.
+3. A miss names the MSHR that holds the line in the response cycle. If that
+   MSHR has already signalled its fill, the answer is a replay for a load or
+   a retry for a drain instead.
+4. A miss and a fill of the same MSHR in one cycle leave a drain ready to be
+   sent again, as they do a load.
+5. Every drain of the thread that is still in flight when a refusal is
+   answered, including one accepted in that cycle, is answered with retry.
+
 6. Registers
 ============
 
