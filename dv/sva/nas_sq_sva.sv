@@ -138,16 +138,24 @@ module nas_sq_sva (
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  // Whole vectors are sampled and then indexed. Verilator gives a wrong value
+  // for a sampled expression that holds a function argument.
   function automatic logic [TAG_W-1:0] tag_of(input logic [SQ_IDX_W-1:0] idx);
-    return $sampled(sq_tag[int'(idx)*TAG_W+:TAG_W]);
+    logic [SQ_ENTRIES*TAG_W-1:0] tags;
+    tags = $sampled(sq_tag);
+    return tags[int'(idx)*TAG_W+:TAG_W];
   endfunction
 
   function automatic logic [TID_W-1:0] thread_of(input logic [SQ_IDX_W-1:0] idx);
-    return $sampled(sq_thread[int'(idx)*TID_W+:TID_W]);
+    logic [SQ_ENTRIES*TID_W-1:0] threads;
+    threads = $sampled(sq_thread);
+    return threads[int'(idx)*TID_W+:TID_W];
   endfunction
 
   function automatic logic [ROB_TAG_W-1:0] rob_of(input logic [SQ_IDX_W-1:0] idx);
-    return $sampled(sq_rob_tag[int'(idx)*ROB_TAG_W+:ROB_TAG_W]);
+    logic [SQ_ENTRIES*ROB_TAG_W-1:0] rob_tags;
+    rob_tags = $sampled(sq_rob_tag);
+    return rob_tags[int'(idx)*ROB_TAG_W+:ROB_TAG_W];
   endfunction
 
   function automatic logic younger_or_equal(input logic [ROB_TAG_W-1:0] a,
