@@ -278,12 +278,20 @@ module nas_ldpipe (
 
   wire                                       a1_kill;
   wire                                       a1_pass;
-  wire [VA_W-1:0]                            a1_addr;
+  wire [PA_W-1:0]                            a1_addr;
+  wire                                       a1_fault;
 
   assign a1_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
                              a1_thread_q, a1_rob_tag_q);
   assign a1_pass = a1_valid_q && !a1_kill;
-  assign a1_addr = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+
+  // carry-select add and range check
+  nas_ag_add u_ag_add (
+      .base (a1_base_q),
+      .imm  (a1_imm_q),
+      .addr (a1_addr),
+      .fault(a1_fault)
+  );
 
   // ===========================================================================
   // A2: checks, byte mask and LQ write
@@ -292,7 +300,8 @@ module nas_ldpipe (
   reg  [LQ_IDX_W-1:0]                        a2_idx_q;
   reg  [TID_W-1:0]                           a2_thread_q;
   reg  [ROB_TAG_W-1:0]                       a2_rob_tag_q;
-  reg  [VA_W-1:0]                            a2_addr_q;
+  reg  [PA_W-1:0]                            a2_addr_q;
+  reg                                        a2_fault_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,14 +321,14 @@ module nas_ldpipe (
 
   always @(posedge clk) begin
     if (a1_pass) begin
-      a2_addr_q <= a1_addr;
+      a2_addr_q  <= a1_addr;
+      a2_fault_q <= a1_fault;
     end
   end
 
   wire [SIZE_W-1:0]                          a2_size;
   wire [WORD_OFS_W-1:0]                      a2_offset;
   wire                                       a2_misaligned;
-  wire                                       a2_fault;
   wire                                       a2_trap;
   reg  [MASK_W-1:0]                          a2_size_mask;
   wire                                       a2_entry_match;
@@ -331,8 +340,7 @@ module nas_ldpipe (
   assign a2_misaligned = ((a2_size == SIZE_HALF) && a2_offset[0]) ||
                          ((a2_size == SIZE_WORD) && (a2_offset[1:0] != 2'b00)) ||
                          ((a2_size == SIZE_DOUBLE) && (a2_offset != 3'b000));
-  assign a2_fault      = |a2_addr_q[VA_W-1:PA_W];
-  assign a2_trap       = a2_misaligned || a2_fault;
+  assign a2_trap       = a2_misaligned || a2_fault_q;
 
   always @(*) begin
     case (a2_size)
@@ -353,7 +361,7 @@ module nas_ldpipe (
   // A trap writes an empty mask, so no store search flags the entry
   assign ldp_ag_wr_a2    = a2_valid_q && a2_entry_match && !a2_kill;
   assign ldp_ag_idx_a2   = a2_idx_q;
-  assign ldp_ag_addr_a2  = a2_addr_q[PA_W-1:0];
+  assign ldp_ag_addr_a2  = a2_addr_q;
   assign ldp_ag_mask_a2  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
   assign ldp_ag_trap_a2  = a2_trap;
   assign ldp_ag_cause_a2 = a2_misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_FAULT;

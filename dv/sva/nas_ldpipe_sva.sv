@@ -49,6 +49,11 @@ module nas_ldpipe_sva (
     wb_trap,
     ldp_sq_cmp_event,
     ldp_fwd_event,
+    a1_pass,
+    a1_base_q,
+    a1_imm_q,
+    a2_addr_q,
+    a2_fault_q,
     a2_thread_q,
     a2_rob_tag_q,
     c2_thread_q,
@@ -111,6 +116,11 @@ module nas_ldpipe_sva (
   input  logic                                wb_trap;
   input  logic                                ldp_sq_cmp_event;
   input  logic                                ldp_fwd_event;
+  input  logic                                a1_pass;
+  input  logic [VA_W-1:0]                     a1_base_q;
+  input  logic [IMM_W-1:0]                    a1_imm_q;
+  input  logic [PA_W-1:0]                     a2_addr_q;
+  input  logic                                a2_fault_q;
   input  logic [TID_W-1:0]                    a2_thread_q;
   input  logic [ROB_TAG_W-1:0]                a2_rob_tag_q;
   input  logic [TID_W-1:0]                    c2_thread_q;
@@ -206,6 +216,15 @@ module nas_ldpipe_sva (
                                     ldp_ag_idx_a2 == $past(ldop_lq_idx, 2) &&
                                     a2_thread_q == $past(ldop_thread, 2) &&
                                     a2_rob_tag_q == $past(ldop_rob_tag, 2));
+
+  // the carry-select add against a plain 64-bit sum
+  logic [VA_W-1:0] a1_sum;
+  assign a1_sum = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+
+  a_ag_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   a1_pass |=> a2_addr_q == $past(a1_sum[PA_W-1:0]) &&
+                               a2_fault_q == $past(|a1_sum[VA_W-1:PA_W]));
 
   a_ag_mask :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -350,6 +350,12 @@ module tb_nas_ldpipe;
     end
     size = lq_size[ldop_lq_idx*SIZE_W+:SIZE_W];
     addr = {8'h00, 24'($urandom), 32'($urandom)};
+    // Sums beside a power of two carry or borrow across a long run of the
+    // upper bits, the worst case of the carry-select add.
+    if ($urandom_range(99) < 15) begin
+      addr = (VA_W'(1) << $urandom_range(VA_W - 1, IMM_W)) + VA_W'($urandom_range(4095)) -
+             VA_W'(2048);
+    end
     if ($urandom_range(99) < 80) addr = addr & ~((VA_W'(1) << size) - 1);
     if ($urandom_range(99) < 8) addr[VA_W-1-$urandom_range(7)] = 1'b1;
     ldop_imm  = IMM_W'($urandom);
