@@ -279,6 +279,14 @@ Signal                        Meaning
                               ``amo_sq_cmpl_ready``
 ============================  ===============================================
 
+The store-address pipe registers the operands in the cycle they arrive (a0),
+adds base and immediate and checks the range in a1, and in a2 checks
+alignment, writes the entry and registers the resolution search, which is
+seen in a3. Store data is written at the end of the cycle after it arrives.
+Both ports check the entry against the transfer's thread and ROB tag on
+arrival and again when they write it, and the registered flush removes a
+transfer in any stage.
+
 4.7 nas_amo
 -----------
 

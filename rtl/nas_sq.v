@@ -243,15 +243,90 @@ module nas_sq (
   // ===========================================================================
   // Store-address pipe
   // ===========================================================================
-  // a1 adds base and immediate, a2 checks, writes the entry and registers the
-  // resolution search, which goes out in a3.
+  // a0 checks the operands against their entry and registers them, a1 adds
+  // base and immediate and checks the range, a2 checks alignment, writes the
+  // entry and registers the resolution search, which goes out in a3.
+
+  // An operand is checked against its entry on arrival, and again in a2. A
+  // late operand of a flushed store may arrive just before its entry is given
+  // to a new store with the same ROB tag, which the a2 check alone would take.
+  wire [SQ_ENTRIES-1:0]    a0_dec;
+  reg                      a0_entry_valid;
+  reg  [TID_W-1:0]         a0_entry_thread;
+  reg  [ROB_TAG_W-1:0]     a0_entry_rob_tag;
+
+  always @(*) begin : p_a0_read
+    integer i;
+    a0_entry_valid   = 1'b0;
+    a0_entry_thread  = {TID_W{1'b0}};
+    a0_entry_rob_tag = {ROB_TAG_W{1'b0}};
+    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+      a0_entry_valid   = a0_entry_valid | (a0_dec[i] & entry_valid[i]);
+      a0_entry_thread  = a0_entry_thread | ({TID_W{a0_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
+      a0_entry_rob_tag = a0_entry_rob_tag |
+          ({ROB_TAG_W{a0_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
+    end
+  end
+
+  wire [ROB_TAG_W-1:0]     a0_rob_diff = stop_rob_tag - alloc_flush_rob_tag_f1;
+  wire                     a0_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == stop_thread) &
+      ~a0_rob_diff[ROB_TAG_W-1];
+  wire                     a0_take = stop_valid & a0_entry_valid &
+      (a0_entry_thread == stop_thread) & (a0_entry_rob_tag == stop_rob_tag) & ~a0_killed;
+
+  // a1 operand register
+  reg                      a1_valid_q;
+  reg  [SQ_IDX_W-1:0]      a1_idx_q;
+  reg  [TID_W-1:0]         a1_thread_q;
+  reg  [ROB_TAG_W-1:0]     a1_rob_tag_q;
+  reg  [VA_W-1:0]          a1_base_q;
+  reg  [IMM_W-1:0]         a1_imm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q   <= 1'b0;
+      a1_idx_q     <= {SQ_IDX_W{1'b0}};
+      a1_thread_q  <= {TID_W{1'b0}};
+      a1_rob_tag_q <= {ROB_TAG_W{1'b0}};
+    end else begin
+      a1_valid_q <= a0_take;
+      if (a0_take) begin
+        a1_idx_q     <= stop_sq_idx;
+        a1_thread_q  <= stop_thread;
+        a1_rob_tag_q <= stop_rob_tag;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a0_take) begin
+      a1_base_q <= stop_base;
+      a1_imm_q  <= stop_imm;
+    end
+  end
+
+  // a1 address add
+  wire [ROB_TAG_W-1:0]     a1_rob_diff = a1_rob_tag_q - alloc_flush_rob_tag_f1;
+  wire                     a1_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == a1_thread_q) &
+      ~a1_rob_diff[ROB_TAG_W-1];
+  wire                     a1_pass = a1_valid_q & ~a1_killed;
+  wire [PA_W-1:0]          a1_addr;
+  wire                     a1_fault;
+
+  nas_ag_add u_ag_add (
+      .base (a1_base_q),
+      .imm  (a1_imm_q),
+      .addr (a1_addr),
+      .fault(a1_fault)
+  );
+
+  // a2 register
   reg                      a2_valid_q;
   reg  [SQ_IDX_W-1:0]      a2_idx_q;
   reg  [TID_W-1:0]         a2_thread_q;
   reg  [ROB_TAG_W-1:0]     a2_rob_tag_q;
-  reg  [VA_W-1:0]          a2_va_q;
-
-  wire [VA_W-1:0]          a1_va = stop_base + {{(VA_W - IMM_W) {stop_imm[IMM_W-1]}}, stop_imm};
+  reg  [PA_W-1:0]          a2_addr_q;
+  reg                      a2_fault_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,16 +335,19 @@ module nas_sq (
       a2_thread_q  <= {TID_W{1'b0}};
       a2_rob_tag_q <= {ROB_TAG_W{1'b0}};
     end else begin
-      a2_valid_q   <= stop_valid;
-      a2_idx_q     <= stop_sq_idx;
-      a2_thread_q  <= stop_thread;
-      a2_rob_tag_q <= stop_rob_tag;
+      a2_valid_q <= a1_pass;
+      if (a1_pass) begin
+        a2_idx_q     <= a1_idx_q;
+        a2_thread_q  <= a1_thread_q;
+        a2_rob_tag_q <= a1_rob_tag_q;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (stop_valid) begin
-      a2_va_q <= a1_va;
+    if (a1_pass) begin
+      a2_addr_q  <= a1_addr;
+      a2_fault_q <= a1_fault;
     end
   end
 
@@ -305,9 +383,8 @@ module nas_sq (
   wire                     a2_match = a2_valid_q & a2_entry_valid &
       (a2_entry_thread == a2_thread_q) & (a2_entry_rob_tag == a2_rob_tag_q) & ~a2_killed;
 
-  wire [WORD_OFS_W-1:0]    a2_offset = a2_va_q[WORD_OFS_W-1:0];
-  wire [WORD_ADDR_W-1:0]   a2_word_addr = a2_va_q[PA_W-1:WORD_OFS_W];
-  wire                     a2_range_fault = |a2_va_q[VA_W-1:PA_W];
+  wire [WORD_OFS_W-1:0]    a2_offset = a2_addr_q[WORD_OFS_W-1:0];
+  wire [WORD_ADDR_W-1:0]   a2_word_addr = a2_addr_q[PA_W-1:WORD_OFS_W];
   reg                      a2_misaligned;
   reg  [MASK_W-1:0]        a2_size_mask;
   wire [FILTER_IDX_W-1:0]  a2_bucket;
@@ -335,7 +412,7 @@ module nas_sq (
 
   // A trapped store keeps an empty byte mask, so no load forwards from it or
   // waits for it, and no search is made for it.
-  wire                     a2_trap  = a2_misaligned | a2_range_fault;
+  wire                     a2_trap  = a2_misaligned | a2_fault_q;
   wire [CAUSE_W-1:0]       a2_cause = a2_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_FAULT;
   wire [MASK_W-1:0]        a2_mask  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
 
@@ -387,9 +464,33 @@ module nas_sq (
   // ===========================================================================
   // Store data port
   // ===========================================================================
-  // s1 registers the transfer, s2 checks it and writes the data replicated to
-  // every lane position of its size, so the lanes of any aligned address hold
-  // it without a shift.
+  // s1 checks the transfer against its entry, as a0 does, and registers it.
+  // s2 checks it again and writes the data replicated to every lane position
+  // of its size, so the lanes of any aligned address hold it without a shift.
+  wire [SQ_ENTRIES-1:0]    s1_dec;
+  reg                      s1_entry_valid;
+  reg  [TID_W-1:0]         s1_entry_thread;
+  reg  [ROB_TAG_W-1:0]     s1_entry_rob_tag;
+
+  always @(*) begin : p_s1_read
+    integer i;
+    s1_entry_valid   = 1'b0;
+    s1_entry_thread  = {TID_W{1'b0}};
+    s1_entry_rob_tag = {ROB_TAG_W{1'b0}};
+    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+      s1_entry_valid   = s1_entry_valid | (s1_dec[i] & entry_valid[i]);
+      s1_entry_thread  = s1_entry_thread | ({TID_W{s1_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
+      s1_entry_rob_tag = s1_entry_rob_tag |
+          ({ROB_TAG_W{s1_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
+    end
+  end
+
+  wire [ROB_TAG_W-1:0]     s1_rob_diff = stdata_rob_tag - alloc_flush_rob_tag_f1;
+  wire                     s1_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == stdata_thread) &
+      ~s1_rob_diff[ROB_TAG_W-1];
+  wire                     s1_take = stdata_valid & s1_entry_valid &
+      (s1_entry_thread == stdata_thread) & (s1_entry_rob_tag == stdata_rob_tag) & ~s1_killed;
+
   reg                      s2_valid_q;
   reg  [SQ_IDX_W-1:0]      s2_idx_q;
   reg  [TID_W-1:0]         s2_thread_q;
@@ -403,15 +504,17 @@ module nas_sq (
       s2_thread_q  <= {TID_W{1'b0}};
       s2_rob_tag_q <= {ROB_TAG_W{1'b0}};
     end else begin
-      s2_valid_q   <= stdata_valid;
-      s2_idx_q     <= stdata_sq_idx;
-      s2_thread_q  <= stdata_thread;
-      s2_rob_tag_q <= stdata_rob_tag;
+      s2_valid_q <= s1_take;
+      if (s1_take) begin
+        s2_idx_q     <= stdata_sq_idx;
+        s2_thread_q  <= stdata_thread;
+        s2_rob_tag_q <= stdata_rob_tag;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (stdata_valid) begin
+    if (s1_take) begin
       s2_data_q <= stdata_data;
     end
   end
@@ -503,7 +606,9 @@ module nas_sq (
         end
       end
 
+      assign a0_dec[e] = (stop_sq_idx == ENTRY_IDX);
       assign a2_dec[e] = (a2_idx_q == ENTRY_IDX);
+      assign s1_dec[e] = (stdata_sq_idx == ENTRY_IDX);
       assign s2_dec[e] = (s2_idx_q == ENTRY_IDX);
 
       wire addr_wr   = a2_match & a2_dec[e];

@@ -12,6 +12,14 @@ module nas_sq_sva (
     alloc_flush_f1,
     alloc_flush_thread_f1,
     alloc_flush_rob_tag_f1,
+    stop_valid,
+    stop_sq_idx,
+    stop_thread,
+    stop_rob_tag,
+    stdata_valid,
+    stdata_sq_idx,
+    stdata_thread,
+    stdata_rob_tag,
     ldp_filt_rd_c1,
     ldp_filt_thread_c1,
     ldp_filt_addr_c1,
@@ -61,8 +69,15 @@ module nas_sq_sva (
     filt_inc_bucket,
     filt_flush_dec,
     free_bucket,
+    a1_valid_q,
+    a1_pass,
+    a1_base_q,
+    a1_imm_q,
+    a2_addr_q,
+    a2_fault_q,
     a2_match,
-    a2_idx_q
+    a2_idx_q,
+    s2_valid_q
 );
 
 `include "nas_params.vh"
@@ -83,6 +98,14 @@ module nas_sq_sva (
   input logic                                  alloc_flush_f1;
   input logic [TID_W-1:0]                      alloc_flush_thread_f1;
   input logic [ROB_TAG_W-1:0]                  alloc_flush_rob_tag_f1;
+  input logic                                  stop_valid;
+  input logic [SQ_IDX_W-1:0]                   stop_sq_idx;
+  input logic [TID_W-1:0]                      stop_thread;
+  input logic [ROB_TAG_W-1:0]                  stop_rob_tag;
+  input logic                                  stdata_valid;
+  input logic [SQ_IDX_W-1:0]                   stdata_sq_idx;
+  input logic [TID_W-1:0]                      stdata_thread;
+  input logic [ROB_TAG_W-1:0]                  stdata_rob_tag;
   input logic [LD_PIPES-1:0]                   ldp_filt_rd_c1;
   input logic [LD_PIPES*TID_W-1:0]             ldp_filt_thread_c1;
   input logic [LD_PIPES*WORD_ADDR_W-1:0]       ldp_filt_addr_c1;
@@ -132,8 +155,15 @@ module nas_sq_sva (
   input logic [FILTER_IDX_W-1:0]               filt_inc_bucket;
   input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
   input logic [FILTER_IDX_W-1:0]               free_bucket;
+  input logic                                  a1_valid_q;
+  input logic                                  a1_pass;
+  input logic [VA_W-1:0]                       a1_base_q;
+  input logic [IMM_W-1:0]                      a1_imm_q;
+  input logic [PA_W-1:0]                       a2_addr_q;
+  input logic                                  a2_fault_q;
   input logic                                  a2_match;
   input logic [SQ_IDX_W-1:0]                   a2_idx_q;
+  input logic                                  s2_valid_q;
 
   // ===========================================================================
   // Helpers
@@ -303,6 +333,60 @@ module nas_sq_sva (
 
   a_addr_before_search : assert property (@(posedge clk) disable iff (!rst_n)
       a2_match |-> !entry_searched[a2_idx_q]);
+
+  // ===========================================================================
+  // Store-address pipe and data port
+  // ===========================================================================
+  // A transfer is taken only when its entry holds its op on arrival and the
+  // registered flush does not remove the op in that cycle.
+  logic stop_entry_ok;
+  logic stdata_entry_ok;
+
+  always_comb begin
+    stop_entry_ok = 1'b0;
+    stdata_entry_ok = 1'b0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (stop_sq_idx == SQ_IDX_W'(entry) && sq_valid[entry] && !sq_flush_kill[entry] &&
+          sq_thread[entry*TID_W+:TID_W] == stop_thread &&
+          sq_rob_tag[entry*ROB_TAG_W+:ROB_TAG_W] == stop_rob_tag) begin
+        stop_entry_ok = 1'b1;
+      end
+      if (stdata_sq_idx == SQ_IDX_W'(entry) && sq_valid[entry] && !sq_flush_kill[entry] &&
+          sq_thread[entry*TID_W+:TID_W] == stdata_thread &&
+          sq_rob_tag[entry*ROB_TAG_W+:ROB_TAG_W] == stdata_rob_tag) begin
+        stdata_entry_ok = 1'b1;
+      end
+    end
+  end
+
+  a_stop_taken : assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid && stop_entry_ok |=> a1_valid_q);
+
+  a_stop_dropped : assert property (@(posedge clk) disable iff (!rst_n)
+      a1_valid_q |-> $past(stop_valid && stop_entry_ok));
+
+  a_stdata_taken : assert property (@(posedge clk) disable iff (!rst_n)
+      stdata_valid && stdata_entry_ok |=> s2_valid_q);
+
+  a_stdata_dropped : assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q |-> $past(stdata_valid && stdata_entry_ok));
+
+  // the carry-select add against a plain 64-bit sum
+  logic [VA_W-1:0] a1_sum;
+  assign a1_sum = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+
+  a_ag_sum : assert property (@(posedge clk) disable iff (!rst_n)
+      a1_pass |=> a2_addr_q == $past(a1_sum[PA_W-1:0]) &&
+      a2_fault_q == $past(|a1_sum[VA_W-1:PA_W]));
+
+  a_addr_from_a1 : assert property (@(posedge clk) disable iff (!rst_n)
+      a2_match |-> $past(a1_pass));
+
+  a_addr_not_killed : assert property (@(posedge clk) disable iff (!rst_n)
+      a2_match |-> !sq_flush_kill[a2_idx_q]);
+
+  a_rsearch_after_write : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_rsearch_valid |-> $past(a2_match));
 
   // ===========================================================================
   // Search order

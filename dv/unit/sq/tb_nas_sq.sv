@@ -11,6 +11,11 @@ module tb_nas_sq;
   localparam integer LQ_LATENCY  = 4;
   localparam integer LQ_LATENCY_MAX = 8;
   localparam integer MAX_STORES  = 36;
+
+  // Cycles from an operand transfer to its entry write being visible. The
+  // resolution search goes out in the same cycle as the address.
+  localparam longint ADDR_LATENCY = 3;
+  localparam longint DATA_LATENCY = 2;
   localparam integer WATCHDOG    = 4000;
 
   // ===========================================================================
@@ -204,6 +209,7 @@ module tb_nas_sq;
   int     misalign_pct;
   int     fault_pct;
   int     stale_pct;         // chance of a stale operand after a flush
+  bit     rob_reuse;         // a flush rolls the thread's ROB tags back
   int     word_span;         // distinct words per thread
   int     lq_base;           // report latency of the LQ model
   int     lq_extra;          // largest extra report latency
@@ -328,7 +334,7 @@ module tb_nas_sq;
   int      cnt_alloc, cnt_addr_first, cnt_data_first, cnt_trap, cnt_fault, cnt_cmpl;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
-  int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset;
+  int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset, cnt_stale_realloc;
 
   // ===========================================================================
   // Helpers
@@ -398,6 +404,36 @@ module tb_nas_sq;
   function automatic int find_rob(input bit [TID_W-1:0] t, input bit [ROB_TAG_W-1:0] rob);
     for (int k = 0; k < order[t].size(); k++) if (st[order[t][k]].rob == rob) return order[t][k];
     return -1;
+  endfunction
+
+  // stale record of entry i for thread t and ROB tag rob, or -1
+  function automatic int stale_of(input int i, input bit [TID_W-1:0] t,
+                                  input bit [ROB_TAG_W-1:0] rob);
+    foreach (stale_list[k]) begin
+      if (stale_list[k].idx == i && stale_list[k].thread == t && stale_list[k].rob == rob) return k;
+    end
+    return -1;
+  endfunction
+
+  // A stale record whose entry is given to a new store with the same thread
+  // and ROB tag in this cycle is taken first. It is the last cycle in which
+  // the record may be sent, and only the arrival check drops it.
+  function automatic int stale_pick();
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      if (alloc_idx[s] >= 0) begin
+        int k;
+        k = stale_of(alloc_idx[s], st[alloc_idx[s]].thread, st[alloc_idx[s]].rob);
+        if (k >= 0) return k;
+      end
+    end
+    return $urandom_range(0, stale_list.size() - 1);
+  endfunction
+
+  function automatic bit stale_realloc(input stale_t r);
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      if (alloc_idx[s] == r.idx && st[r.idx].thread == r.thread && st[r.idx].rob == r.rob) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int searched_uncommitted(input bit [TID_W-1:0] t);
@@ -554,7 +590,15 @@ module tb_nas_sq;
       if (((thread_mask >> t) & 1) == 0) continue;
       if (flushing && flushing_thread == t) continue;
       if (order[t].size() >= max_live) continue;
+      next_rob[t] = next_rob[t] + (pct(50) ? 8'd2 : 8'd1);
       pick = $urandom_range(0, free_list.size() - 1);
+      // mostly reuse the entry of a flushed store with this ROB tag, whose
+      // stale operands may still arrive in this cycle
+      if (rob_reuse) begin
+        for (int k = 0; k < free_list.size(); k++) begin
+          if (stale_of(free_list[k], t[TID_W-1:0], next_rob[t]) >= 0 && pct(70) != 0) pick = k;
+        end
+      end
       i = free_list[pick];
       free_list.delete(pick);
 
@@ -562,7 +606,6 @@ module tb_nas_sq;
       n.thread   = t[TID_W-1:0];
       n.tag      = tail_tag[t];
       tail_tag[t]++;
-      next_rob[t] = next_rob[t] + (pct(50) ? 8'd2 : 8'd1);
       n.rob      = next_rob[t];
       n.size     = $urandom_range(0, 3);
       begin
@@ -624,7 +667,8 @@ module tb_nas_sq;
     end
     if (best < 0 && stale_list.size() > 0 && pct(stale_pct)) begin
       stale_t s;
-      s = stale_list[$urandom_range(0, stale_list.size() - 1)];
+      s = stale_list[stale_pick()];
+      if (stale_realloc(s)) cnt_stale_realloc++;
       stop_valid   = 1'b1;
       stop_sq_idx  = s.idx[SQ_IDX_W-1:0];
       stop_thread  = s.thread;
@@ -642,9 +686,9 @@ module tb_nas_sq;
       stop_imm     = imm;
       stop_base    = st[best].va - {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
       st[best].addr_sent = 1'b1;
-      st[best].addr_vis  = now + 2;
+      st[best].addr_vis  = now + ADDR_LATENCY;
       if (!st[best].trap) begin
-        rsearch_exp.push_back('{now + 2, best, st[best].tag, st[best].thread,
+        rsearch_exp.push_back('{now + ADDR_LATENCY, best, st[best].tag, st[best].thread,
                                 st[best].va[PA_W-1:WORD_OFS_W],
                                 mask_of(st[best].size, st[best].va[WORD_OFS_W-1:0])});
       end else begin
@@ -664,7 +708,8 @@ module tb_nas_sq;
     end
     if (best < 0 && stale_list.size() > 0 && pct(stale_pct)) begin
       stale_t s;
-      s = stale_list[$urandom_range(0, stale_list.size() - 1)];
+      s = stale_list[stale_pick()];
+      if (stale_realloc(s)) cnt_stale_realloc++;
       stdata_valid   = 1'b1;
       stdata_sq_idx  = s.idx[SQ_IDX_W-1:0];
       stdata_thread  = s.thread;
@@ -678,7 +723,7 @@ module tb_nas_sq;
       stdata_rob_tag = st[best].rob;
       stdata_data    = st[best].value;
       st[best].data_sent = 1'b1;
-      st[best].data_vis  = now + 2;
+      st[best].data_vis  = now + DATA_LATENCY;
     end
   endtask
 
@@ -1029,14 +1074,22 @@ module tb_nas_sq;
           order[t].delete(k);
         end
       end
+      // the next store of the thread takes the flushed ROB tag or the one after
+      if (rob_reuse) next_rob[t] = alloc_flush_rob_tag_f1 - 8'd1;
     end
     for (int k = stale_list.size() - 1; k >= 0; k--) begin
       if (stale_list[k].expire < now) stale_list.delete(k);
     end
 
-    // allocation
+    // allocation, after which stale operands of its entry, thread and ROB tag
+    // are no longer allowed
     for (int s = 0; s < DISP_SLOTS; s++) begin
-      if (alloc_idx[s] >= 0) st[alloc_idx[s]].valid = 1'b1;
+      if (alloc_idx[s] >= 0) begin
+        int k;
+        st[alloc_idx[s]].valid = 1'b1;
+        k = stale_of(alloc_idx[s], st[alloc_idx[s]].thread, st[alloc_idx[s]].rob);
+        if (k >= 0) stale_list.delete(k);
+      end
     end
   endtask
 
@@ -1059,6 +1112,7 @@ module tb_nas_sq;
     misalign_pct   = 0;
     fault_pct      = 0;
     stale_pct      = 0;
+    rob_reuse      = 0;
     word_span      = 16;
     lq_base        = LQ_LATENCY;
     lq_extra       = 0;
@@ -1103,6 +1157,7 @@ module tb_nas_sq;
         alloc_pct     = 50;
         flush_pct     = 4;
         stale_pct     = 60;
+        rob_reuse     = 1;
         word_span     = 4;
         run_cycles    = 4000;
       end
@@ -1123,6 +1178,7 @@ module tb_nas_sq;
         fault_pct     = 2;
         flush_pct     = 2;
         stale_pct     = 30;
+        rob_reuse     = 1;
         commit_pct    = 50;
         cmpl_ready_pct = 60;
         dr_ready_pct  = 60;
@@ -1339,6 +1395,7 @@ module tb_nas_sq;
         require("flushes", cnt_flush);
         require("killed searched stores", cnt_kill_searched);
         require("stale operands", cnt_stale_sent);
+        require("stale operands in the reallocation cycle", cnt_stale_realloc);
       end
       "report": begin
         // flushes of searched stores whose report is still due, with the longest
@@ -1367,8 +1424,8 @@ module tb_nas_sq;
              cnt_trap, cnt_fault, cnt_cmpl, cnt_commit, cnt_free);
     $display("  searches resolution %0d pre-commit %0d, flushes %0d, kills %0d (searched %0d)",
              cnt_rsearch, cnt_psearch, cnt_flush, cnt_kill, cnt_kill_searched);
-    $display("  drains missed %0d (fill same cycle %0d), retried %0d, ignored %0d, stale operands %0d",
-             cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent);
+    $display("  drains missed %0d (fill same cycle %0d), retried %0d, ignored %0d, stale operands %0d (reallocation cycle %0d)",
+             cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent, cnt_stale_realloc);
     $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d)",
              cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero);
     if (errors != 0) begin
