@@ -29,7 +29,6 @@
   localparam bit [1:0] ST_REPLAY = 2'd2;
   localparam bit [1:0] ST_ACK    = 2'd0;
   localparam bit [1:0] ST_RETRY  = 2'd2;
-  localparam bit [1:0] ST_NONE   = 2'd3;
 
   localparam bit [3:0] CAUSE_ILLEGAL     = 4'd2;
   localparam bit [3:0] CAUSE_LD_MISALIGN = 4'd4;
@@ -349,6 +348,7 @@
     int pct_present;
     int pct_ld_replay;
     int pct_bank_replay;
+    int fill_delay_min;
     int fill_delay_max;
     int permille_inv;
     int pct_inv_drain;
@@ -391,6 +391,7 @@
       pct_present       = 70;
       pct_ld_replay     = 5;
       pct_bank_replay   = 50;
+      fill_delay_min    = 0;
       fill_delay_max    = 20;
       permille_inv      = 0;
       pct_inv_drain     = 0;

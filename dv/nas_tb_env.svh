@@ -2,6 +2,8 @@
 // nas_tb_env.svh : test environment, reset, programs and test scripts
 // =============================================================================
 
+  typedef class nas_directed;
+
   class nas_reg_check;
     nas_reg_op op;
     bit [63:0] mask;
@@ -17,8 +19,10 @@
     nas_ref            rf;
     nas_rob            rob;
     nas_regs           regs;
+    nas_directed       dir;
 
     string             test;
+    bit                directed;
     int                seed;
     bit                finished;
 
@@ -67,6 +71,7 @@
       rf    = new(l1, stats);
       rob   = new(v, knobs, stats, l1, rf);
       regs  = new(v, knobs, stats);
+      dir   = new(this);
     endfunction
 
     // =========================================================================
@@ -542,7 +547,10 @@
           probe_enable        = 1'b1;
         end
         default: begin
-          if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
+          if (dir.handles(test)) begin
+            directed = 1'b1;
+            dir.setup(test);
+          end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
             knobs.pct_present   = 100;
@@ -601,7 +609,8 @@
           exp_control = 64'h1;
         end
         default: begin
-          if (trace_name != "") load_trace(trace_name);
+          if (directed) dir.build();
+          else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
             void'(regs.write(REG_EPOCH_INTERVAL, 64'd700));
@@ -754,6 +763,7 @@
     endfunction
 
     function void script_early();
+      if (directed) dir.early();
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
           rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
@@ -764,6 +774,7 @@
 
     function void script_sample();
       run_checks();
+      if (directed) dir.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -904,6 +915,7 @@
       if (!l1.idle() || !regs.idle() || checks.size() != 0) return 1'b0;
       if (assert_at.size() != 0) return 1'b0;
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
+      if (directed && !dir.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1086,6 +1098,7 @@
                            rate));
         end
       end
+      if (directed) dir.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

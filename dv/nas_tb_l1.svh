@@ -10,6 +10,7 @@
     int       idx;
     int       refusal;
     nas_inst  store;
+    bit       refused_thread;
   endclass
 
   class nas_l1;
@@ -71,6 +72,10 @@
     nas_dr_resp        drv_dr_resp;
     longint            last_ack;
 
+    // drain port control of the directed tests
+    bit                dr_overlap;
+    bit                dr_hold;
+
     function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s);
       vif        = v;
       knobs      = k;
@@ -100,6 +105,7 @@
         starve[t]       = 0;
       end
       dr_pend.delete();
+      dr_hold    = 1'b0;
       prev_valid = 1'b0;
       drv_fill   = 1'b0;
       drv_inv    = 1'b0;
@@ -126,6 +132,11 @@
       return present[line];
     endfunction
 
+    function void force_absent(bit [49:0] line);
+      present[line] = 1'b0;
+      touch(line);
+    endfunction
+
     function void touch(bit [49:0] line);
       void'(line_present(line));
       foreach (recent[i]) if (recent[i] == line) return;
@@ -146,7 +157,7 @@
         longint at;
         m = (start + i) % MSHRS;
         if (mshr_busy[m]) continue;
-        at = resp_at + longint'(draw(0, knobs.fill_delay_max));
+        at = resp_at + longint'(draw(knobs.fill_delay_min, knobs.fill_delay_max));
         while (fill_at.exists(at)) at++;
         mshr_busy[m] = 1'b1;
         mshr_line[m] = line;
@@ -199,7 +210,12 @@
         vif.l1dr_resp_mshr   = drv_dr_resp.status == ST_MISS ? drv_dr_resp.mshr : 4'h0;
       end
 
+      // The overlap policy accepts a drain only in a cycle that answers an
+      // earlier one, or with none in flight, so that a later store meets the
+      // refusal of an earlier one and a resend meets that later store's retry.
       drv_dr_ready = pct(knobs.pct_dr_ready);
+      if (dr_overlap) drv_dr_ready = drv_dr_resp != null || dr_pend.size() == 0;
+      if (dr_hold) drv_dr_ready = 1'b0;
       vif.l1dr_req_ready = drv_dr_ready;
 
       drv_inv = 1'b0;
@@ -421,6 +437,10 @@
       end
       starve[t] = 0;
 
+      if (refused[t] && drv_dr_resp != null && drv_dr_resp.thread == t &&
+          drv_dr_resp.status != ST_ACK && drv_dr_resp.refusal == refusal_id[t])
+        stats.bump("l1_drain_in_refusal_answer");
+
       // A drain cannot be the resend before the refusal was answered, which
       // keeps a later store with the same payload apart from it.
       if (refused[t]) begin
@@ -441,9 +461,10 @@
           // retry, so later stores sent after the refusal was answered are
           // counted here and a resend that never comes ends in the watchdog.
           if (refused_resp[t] != NEVER) stats.bump("l1_drain_sent_after_refusal");
-          r.status = ST_RETRY;
-          r.idx    = k;
-          r.store  = cs[t][k];
+          r.status         = ST_RETRY;
+          r.idx            = k;
+          r.store          = cs[t][k];
+          r.refused_thread = 1'b1;
           dr_pend.push_back(r);
           stats.bump("l1_drain_retry_refused");
           return;
@@ -453,6 +474,9 @@
                          refused_mshr[t]));
         refused[t] = 1'b0;
         stats.bump("l1_drain_resend");
+        if (drv_dr_resp != null && drv_dr_resp.thread == t && drv_dr_resp.refused_thread &&
+            drv_dr_resp.at - 2 == refused_resp[t])
+          stats.bump("l1_resend_meets_stale_retry");
       end else begin
         if (send_ptr[t] >= cs[t].size()) begin
           fail($sformatf("drain of thread %0d (%h %h %h) with no committed store left", t, a, d,

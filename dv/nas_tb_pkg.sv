@@ -10,5 +10,6 @@ package nas_tb_pkg;
   `include "nas_tb_rob.svh"
   `include "nas_tb_regs.svh"
   `include "nas_tb_env.svh"
+  `include "nas_tb_directed.svh"
 
 endpackage

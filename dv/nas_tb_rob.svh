@@ -18,6 +18,7 @@
     bit                spread_stale;
     bit                first_slot_thread0;
     bit                truncate_on_flush[THREADS];
+    bit                hold_commit[THREADS];
 
     // live ops in program order
     nas_inst           rob[THREADS][$];
@@ -97,6 +98,7 @@
         ready_low_at[t]      = -1;
         stale_wait[t].delete();
         truncate_on_flush[t] = 1'b0;
+        hold_commit[t]       = 1'b0;
         withhold[t]          = 1'b0;
         disp_limit[t]        = 1 << 30;
       end
@@ -546,6 +548,7 @@
       if (ov && tag_younger_eq(x.op.tag, otag)) return 1'b0;
       // no commit of the thread after a transfer until its answering flush
       if (answer_wait[t]) return 1'b0;
+      if (hold_commit[t]) return 1'b0;
       if (drv_flush && drv_flush_thread == t && tag_younger_eq(x.op.tag, drv_flush_tag))
         return 1'b0;
       return 1'b1;
@@ -843,7 +846,7 @@
       int      at;
       for (int u = 0; u < THREADS; u++) begin
         if (answer_wait[u]) continue;
-        foreach (stale_wait[u][i])
+        for (int i = 0; i < stale_wait[u].size(); i++)
           if (!stale_wait[u][i].flushed && !stale_wait[u][i].ordf_covered)
             fail($sformatf("%s, left stale by a store reported while a transfer waited, is not requested in the cycle after the answering flush",
                            stale_wait[u][i].describe()));
