@@ -55,8 +55,13 @@ def read_table(path):
     if not os.path.isfile(path):
         sys.exit("mutants: %s is missing (dv/mutants/draw.py draws it)" % path)
     rows = []
+    commit = None
     with open(path) as handle:
         for number, text in enumerate(handle, start=1):
+            draw = re.match(r"# Draw with seed \S+ at commit (\S+) (from|with local changes) ", text)
+            if draw:
+                # lines drawn from changed sources have no commit to follow
+                commit = draw.group(1) if draw.group(2) == "from" else None
             if text.startswith("#") or not text.strip():
                 continue
             fields = text.rstrip("\n").split("\t")
@@ -64,7 +69,9 @@ def read_table(path):
                 continue
             if len(fields) != len(COLUMNS) or not fields[2].isdigit() or not fields[7].isdigit():
                 sys.exit("mutants: %s:%d: unparsed row" % (path, number))
-            rows.append(dict(zip(COLUMNS, fields)))
+            row = dict(zip(COLUMNS, fields))
+            row["commit"] = commit
+            rows.append(row)
     if not rows:
         sys.exit("mutants: %s holds no mutant" % path)
     ids = [row["id"] for row in rows]
@@ -211,16 +218,55 @@ def make_copy(name):
     return folder
 
 
-def find_line(lines, number, old):
-    """Index of the mutant's line: its own number, else the nearest line with its text."""
-    index = number - 1
-    if index < len(lines) and lines[index].strip() == old:
-        return index, ""
-    matches = [position for position, text in enumerate(lines) if text.strip() == old]
-    if not matches:
+def moved_line(commit, path, number):
+    """The drawn line's number now, from git's changes since the draw commit.
+
+    Returns (number, reason): number is None when the line was changed or
+    deleted since, and reason is empty when the history cannot tell.
+    """
+    if commit is None:
         return None, ""
-    nearest = min(matches, key=lambda position: abs(position - index))
-    return nearest, "line moved from %d to %d" % (number, nearest + 1)
+    try:
+        result = subprocess.run(["git", "diff", "-U0", "--no-color", commit, "--", path], cwd=ROOT,
+                                capture_output=True, text=True, check=True)
+    except (OSError, subprocess.CalledProcessError):
+        return None, ""
+    shift = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        old_start, old_count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        new_count = int(hunk.group(4) or 1)
+        if old_count == 0:
+            if old_start < number:
+                shift += new_count
+            continue
+        if old_start <= number < old_start + old_count:
+            return None, "line changed since commit %s" % commit
+        if old_start + old_count <= number:
+            shift += new_count - old_count
+    return number + shift, "git"
+
+
+def find_line(lines, row):
+    """Index of the mutant's line and a note, or (None, reason)."""
+    number = int(row["line"])
+    moved, how = moved_line(row["commit"], row["file"], number)
+    if how == "git":
+        index = moved - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            return index, "" if moved == number else "line moved from %d to %d" % (number, moved)
+        return None, "line gone"
+    if how:
+        return None, how
+    # without the draw commit, only a line whose text is unique is taken
+    index = number - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, ""
+    matches = [position for position, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], "line moved from %d to %d by its text" % (number, matches[0] + 1)
+    if matches:
+        return None, "line moved, and %d lines hold its text" % len(matches)
+    return None, "line gone"
 
 
 def apply_mutant(folder, row):
@@ -232,9 +278,9 @@ def apply_mutant(folder, row):
         return "the new text equals the old text", ""
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index, note = find_line(lines, int(row["line"]), row["old"])
+    index, note = find_line(lines, row)
     if index is None:
-        return "line gone", ""
+        return note, ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
