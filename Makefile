@@ -164,38 +164,31 @@ endef
 # Unit smoke tests
 # -----------------------------------------------------------------------------
 # Each line of the unit list names a testbench top, its file list, a test and
-# a seed. Every top is built once in Verilator.
+# a seed. Every line runs in the simulator, in parallel.
 UNIT_LIST     := dv/unit/units.txt
 UNIT_DIR      := $(TEST_DIR)/unit
-UNIT_BUILD     = $(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
-                 --timescale $(TIMESCALE) $(VLT_WAIVERS) -Wno-fatal \
-                 --top-module $(1) -f $(2) --Mdir $(UNIT_DIR)/$(1) -o sim \
-                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 unit: check-tools
 	@rm -rf $(UNIT_DIR); mkdir -p $(UNIT_DIR)
 	@[ -f $(UNIT_LIST) ] || { echo "unit: $(UNIT_LIST) is missing"; exit 1; }
-	@grep -Ev '^[[:space:]]*(#|$$)' $(UNIT_LIST) | awk '{ print $$1, $$2 }' | sort -u > $(UNIT_DIR)/tops.txt
-	@while read -r top list; do \
-	  ( $(call UNIT_BUILD,$$top,$$list) > $(UNIT_DIR)/$$top.build.log 2>&1 \
-	    || echo "unit: build of $$top failed" > $(UNIT_DIR)/$$top.build.failed ) & \
-	done < $(UNIT_DIR)/tops.txt; wait
+	@grep -Ev '^[[:space:]]*(#|$$)' $(UNIT_LIST) > $(UNIT_DIR)/runs.txt
+	@[ -s $(UNIT_DIR)/runs.txt ] || { echo "unit: $(UNIT_LIST) lists no run"; exit 1; }
+	@while read -r top list test seed; do \
+	  log=$(UNIT_DIR)/$$top.$$test.$$seed.log; \
+	  echo "rc=0; timeout -k 10 $(RUN_TIMEOUT) $(call UNIT_SIM_RUN,$$top,$$list,$$seed,+test=$$test +seed=$$seed) > $$log 2>&1 < /dev/null || rc=\$$?; echo \$$rc > $$log.rc"; \
+	done < $(UNIT_DIR)/runs.txt > $(UNIT_DIR)/commands.sh
+	@xargs -P $(NPROC) -I CMD bash -c CMD < $(UNIT_DIR)/commands.sh
 	@passed=0; failed=0; \
 	while read -r top list test seed; do \
-	  case "$$top" in ''|'#'*) continue ;; esac; \
-	  log=$(UNIT_DIR)/$$top.$$test.$$seed.log; rc=0; \
-	  if [ -f $(UNIT_DIR)/$$top.build.failed ]; then status="FAIL build failed"; \
-	  else \
-	    timeout -k 10 $(RUN_TIMEOUT) $(UNIT_DIR)/$$top/sim +test=$$test +seed=$$seed \
-	      +verilator+seed+$$((seed + 1)) +verilator+rand+reset+2 > $$log 2>&1 < /dev/null || rc=$$?; \
-	    if [ $$rc -ne 0 ]; then status="FAIL exit code $$rc"; \
-	    elif grep -q 'TEST FAILED' $$log; then status="FAIL TEST FAILED line"; \
-	    elif ! grep -q '^TEST PASSED' $$log; then status="FAIL no TEST PASSED line"; \
-	    else status=PASS; fi; \
-	  fi; \
+	  log=$(UNIT_DIR)/$$top.$$test.$$seed.log; rc=$$(cat $$log.rc 2> /dev/null || echo missing); \
+	  if [ "$$rc" != 0 ]; then status="FAIL exit code $$rc"; \
+	  elif grep -q 'TEST FAILED' $$log; then status="FAIL TEST FAILED line"; \
+	  elif grep -Eq '$(SIM_RUN_ERROR_RE)' $$log; then status="FAIL error message"; \
+	  elif ! grep -q '^TEST PASSED' $$log; then status="FAIL no TEST PASSED line"; \
+	  else status=PASS; fi; \
 	  printf '%-4s  unit       %-32s  seed %-10s  %s\n' "$${status%% *}" "$$top.$$test" "$$seed" "$${status#PASS}"; \
 	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done < $(UNIT_LIST); \
+	done < $(UNIT_DIR)/runs.txt; \
 	echo "unit: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
