@@ -21,37 +21,38 @@ The following table holds the findings of the first review.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-R1    A store with data before its address        Target miss   A search that hits a load in c0 to    No test yet. Planned: warm store data
-      completes when its address is written. The                c2 leaves a recheck mark with the     before address, zero flushes expected.
-      waiting load issues at once, and the                      store tag, resolved at c2 against
-      resolution search sees it issued before its               the forwarding outcome.
-      forwarding tag is saved (c2), so it is
+R1    A store with data before its address        Target miss   A search that hits a load in c0 to    ``data_before_addr``,
+      completes when its address is written. The                c2 leaves a recheck mark with the     ``search_after_select``, and the
+      waiting load issues at once, and the                      store tag, resolved at c2 against     ``replay_late_data`` kernel (below the
+      resolution search sees it issued before                   the forwarding outcome.               97 % target, a known issue).
+      its forwarding tag is saved (c2), so it is
       flushed although it forwards correctly.
-R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  No test yet. Planned: two-thread
-      younger load of the same address, the       corruption    coherence search for the other        same-address test with the reference
-      younger reads 0. Thread A's store of 1                    thread's loads, beside L1             model's same-address ordering check.
+R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  ``coherence_other_drain``,
+      younger load of the same address, the       corruption    coherence search for the other        ``rand_coherence``.
+      younger reads 0. Thread A's store of 1                    thread's loads, beside L1
       drains without an invalidation, then the                  invalidations.
       older load reads 1.
-R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    No test yet. Planned: invalidation with
-      counted as performed when selected, an      corruption    at c3. The older side of the          the older load replayed or missing, and
-      invalidation then spares the younger, and                 coherence rule and FENCE release use  a FENCE R,R message-passing test.
-      the older replays and reads the new value.                bound.
+R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    ``rand_coherence`` (random). No
+      counted as performed when selected, an      corruption    at c3. The older side of the          directed invalidation test with the
+      invalidation then spares the younger, and                 coherence rule and FENCE release use  older load replayed yet, and FENCE is
+      the older replays and reads the new value.                bound.                                not built.
 R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         No test yet (atomics not built).
       is cleared before the ack, and the SC       corruption    reservation is valid and succeeds
       reports failure although memory changed.                  exactly when acked. Later clears do
                                                                 not affect it.
-R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    No test yet. Planned: train, bump,
-      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  train the other thread at the same
-      merges its bits.                                          starts from a zero vector.            index, check its rows.
-R6    Store data of a flushed op arrives after    Data between  Operand and data ports carry thread   No test yet. Planned: flush test with
-      its SQ entry was given to the other         threads       and ROB tag, and a transfer that      stale operands in the following cycles
-      thread, and is forwarded to that thread.                  does not match the entry is dropped.  while the other thread reallocates.
+R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    Unit test ``tb_nas_pred`` (training
+      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  after a bump starts from zero, other
+      merges its bits.                                          starts from a zero vector.            thread's entry not overwritten). No
+                                                                                                      top-level test yet.
+R6    Store data of a flushed op arrives after    Data between  Operand and data ports carry thread   ``flush_operands``.
+      its SQ entry was given to the other         threads       and ROB tag, and a transfer that
+      thread, and is forwarded to that thread.                  does not match the entry is dropped.
 R7    The planned dispatch stage (SRAM read,      Timing        The FP distance is computed in D1     No run yet. Planned: ``make synth``
       rotation, picks, write) is about 2.8 ns                   and registered, D2 rotates and        timing report.
       against 2.35 ns.                                          writes the row.
-R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    No test yet. Planned: load-store loop
-      halves a load-store loop.                                 up to four stores ahead, with the     throughput test.
-                                                                searched-store filter.
+R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    No throughput test yet. The
+      halves a load-store loop.                                 up to four stores ahead, with the     ``replay_rmw_loop`` kernel runs the
+                                                                searched-store filter.                loop but prints no rate.
 R9    A partial flush in one cycle is about 20    Timing        The flush is registered and entries   Flush tests; no synthesis run yet.
       gate levels before the port's input delay.                are reclaimed in the next cycle.
 R10   LQ search comparators and one-hot FP        Area          None. The one-hot FP is required and  No run yet. Planned: ``make synth``

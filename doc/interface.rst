@@ -103,7 +103,8 @@ Port                     Dir  Width    Meaning
 ``disp_pc``              in   2x64     PC of the op
 ``disp_rob_tag``         in   2x8      ROB tag of the op
 ``disp_amo_op``          in   2x4      AMO operation (unused in this release)
-``disp_aq``, ``disp_rl`` in   2x1      Acquire and release bits (unused)
+``disp_aq``              in   2x1      Acquire bit (unused)
+``disp_rl``              in   2x1      Release bit (unused)
 ``disp_fence_pred``      in   2x4      FENCE predecessor set {I,O,R,W}
 ``disp_fence_succ``      in   2x4      FENCE successor set {I,O,R,W}
 ``disp_ready``           out  2x1      Per thread: ops of the thread are
@@ -228,18 +229,18 @@ The ROB must not commit a store before it is reported.
 4.6 ROB head, commit and flush
 ------------------------------
 
-================  ===  =====  ===============================================
-Port              Dir  Width  Meaning
-================  ===  =====  ===============================================
-``head_valid``    in   2x1    Per thread: the ROB head is valid
-``head_rob_tag``  in   2x8    Per thread: ROB tag at the head
-``cmt_valid``     in   2      Commit slot
-``cmt_thread``    in   2x1    Thread of the committed op
-``cmt_rob_tag``   in   2x8    ROB tag of the committed op
-``flush_valid``   in   1      Flush
-``flush_thread``  in   1      Thread to flush
-``flush_rob_tag`` in   8      First ROB tag to remove
-================  ===  =====  ===============================================
+=================  ===  =====  ==============================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================
+``head_valid``     in   2x1    Per thread: the ROB head is valid
+``head_rob_tag``   in   2x8    Per thread: ROB tag at the head
+``cmt_valid``      in   2      Commit slot
+``cmt_thread``     in   2x1    Thread of the committed op
+``cmt_rob_tag``    in   2x8    ROB tag of the committed op
+``flush_valid``    in   1      Flush
+``flush_thread``   in   1      Thread to flush
+``flush_rob_tag``  in   8      First ROB tag to remove
+=================  ===  =====  ==============================================
 
 The ROB commits memory ops of each thread in program order, at most two per
 cycle and at most one store per cycle. A commit slot names the thread's

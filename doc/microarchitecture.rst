@@ -259,9 +259,9 @@ Signal                        Meaning
 ============================  ===============================================
 Signal                        Meaning
 ============================  ===============================================
-``sq_valid``, ``sq_thread``,  Per-entry state for rows, columns, FP checks and
-``sq_tag``, ``sq_completed``, allocation
-``sq_rob_tag``
+``sq_valid``, ``sq_thread``   Per-entry state for rows, columns, FP checks and
+                              allocation, with ``sq_tag``, ``sq_completed``
+                              and ``sq_rob_tag``
 ``sq_fp_*_c2[p]``             Fields of the entry named by ``ldp_fp_c2[p]``,
                               read by an AND-OR over the one-hot with no
                               decoder: valid, thread, tag, word address, byte
