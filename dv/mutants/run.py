@@ -305,14 +305,16 @@ def shell(command, folder, log):
 
 
 def first_failure(text):
-    """The first failure message of a log, with the scope line that follows it."""
+    """Where the run first failed: a TEST FAILED line, or the file, line and scope of an error."""
     lines = text.split("\n")
     for index, line in enumerate(lines):
-        if RUN_ERROR.match(line) or line.startswith("TEST FAILED"):
-            message = line.strip()
-            if index + 1 < len(lines) and lines[index + 1].strip().startswith("Time:"):
-                message += " " + lines[index + 1].strip()
-            return re.sub(r"\s+", " ", message)[:200]
+        if line.startswith("TEST FAILED"):
+            return re.sub(r"\s+", " ", line.strip())[:160]
+        if RUN_ERROR.match(line):
+            place = re.search(r"(\S+\.s?vh?):(\d+)", line)
+            scope = re.search(r"Scope: (\S+)", " ".join(lines[index:index + 2]))
+            where = "%s:%s" % (place.group(1), place.group(2)) if place else "an unnamed place"
+            return "failure at %s%s" % (where, " in " + scope.group(1) if scope else "")
     return ""
 
 
@@ -387,6 +389,17 @@ def literal(text):
     return "``%s``" % text if text else ""
 
 
+def source_state():
+    try:
+        commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True,
+                                text=True, check=True).stdout.strip()
+        changes = subprocess.run(["git", "status", "--porcelain", "--untracked-files=no"], cwd=ROOT,
+                                 capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown (no git history)"
+    return commit + (" with local changes" if changes else "")
+
+
 def write_results(path, table, rows, results, waivers, bases, seconds):
     units = sorted({row["unit"] for row in rows})
     summary = []
@@ -415,7 +428,9 @@ def write_results(path, table, rows, results, waivers, bases, seconds):
     text.append("against its own test. A failing testbench (a check, an assertion or the")
     text.append("cycle watchdog) kills it. A build error, a wall-clock time-out of %d s or a" % TIMEOUT)
     text.append("run that ends without a verdict leaves it not judged. The run took %d s" % round(seconds))
-    text.append("with %d jobs on a machine with %d processors." % (JOBS, os.cpu_count() or 0))
+    text.append("with %d jobs on a machine with %d processors, on the sources of commit" % (
+        JOBS, os.cpu_count() or 0))
+    text.append("%s." % source_state())
     text.append("")
     text.append("The results of each unit are given in the following table.")
     text.append("")
