@@ -439,8 +439,8 @@ def write_results(path, table, rows, results, waivers, bases, seconds):
     text.append("2. Mutants")
     text.append("==========")
     text.append("")
-    text.append("The result of every mutant is given in the following table, with the")
-    text.append("first failure message of a killed one.")
+    text.append("The result of every mutant is given in the following table, with the place")
+    text.append("where the run of a killed one first failed.")
     text.append("")
     text.append(rst_table(["Id", "Unit", "Class", "Line", "Operator", "Test", "Result", "Detail"],
                           detail_rows))
