@@ -59,6 +59,9 @@ module nas_alloc (
   localparam SQ_LOW_W        = 32;
   localparam SQ_HIGH_W       = SQ_ENTRIES - SQ_LOW_W;
 
+  localparam [LQ_CNT_W-1:0] LQ_CNT_TWO = 2;
+  localparam [TAG_W-1:0]    TAG_TWO    = 2;
+
   // Occupancy limits at which ready may still be high (two ops ahead)
   localparam [LQ_CNT_W-1:0] LQ_READY_TOTAL = LQ_ENTRIES - DISP_SLOTS;
   localparam [LQ_CNT_W-1:0] LQ_READY_OWN   = LQ_ENTRIES - LQ_MIN - DISP_SLOTS;
@@ -362,36 +365,82 @@ module nas_alloc (
   wire [TID_W-1:0]     cmt_thread1;
   wire [ROB_TAG_W-1:0] cmt_tag0;
   wire [ROB_TAG_W-1:0] cmt_tag1;
-  wire                 cmt_follow;
-  wire                 cmt_load0;
-  wire                 cmt_store0;
-  wire                 cmt_shift1;
-  wire                 cmt_load1;
-  wire                 cmt_store1_raw;
-  wire                 cmt_store1;
 
   assign cmt_thread0 = cmt_thread[0+:TID_W];
   assign cmt_thread1 = cmt_thread[TID_W+:TID_W];
   assign cmt_tag0    = cmt_rob_tag[0+:ROB_TAG_W];
   assign cmt_tag1    = cmt_rob_tag[ROB_TAG_W+:ROB_TAG_W];
 
-  // slot 0 sees the oldest load and the oldest uncommitted store
-  assign cmt_load0 = cmt_valid[0] & have_load0[cmt_thread0] &
-      (cmt_tag0 == head_rob_tag0[cmt_thread0*ROB_TAG_W+:ROB_TAG_W]);
-  assign cmt_store0 = cmt_valid[0] & have_store[cmt_thread0] & ~cmt_load0 &
-      (cmt_tag0 == store_rob_tag[cmt_thread0*ROB_TAG_W+:ROB_TAG_W]);
+  // Both slots are compared against the heads of both threads, and the slot
+  // threads only steer the results. The thread select then follows the tag
+  // compares instead of sitting in front of the ROB tag reads.
+  wire [NAS_THREADS-1:0]            load0_here;
+  wire [NAS_THREADS-1:0]            load1_here;
+  wire [NAS_THREADS-1:0]            store0_here;
+  wire [NAS_THREADS-1:0]            store1_here;
+  wire [NAS_THREADS*SLOT_CNT_W-1:0] load_commit_count;
+  wire [NAS_THREADS-1:0]            store_commit_one;
 
-  // slot 1 of the same thread looks one load further when slot 0 took a load
-  assign cmt_follow = cmt_valid[0] & (cmt_thread0 == cmt_thread1);
-  assign cmt_shift1 = cmt_follow & cmt_load0;
-  assign cmt_load1 = cmt_valid[1] & (cmt_shift1 ?
-      (have_load1[cmt_thread1] & (cmt_tag1 == head_rob_tag1[cmt_thread1*ROB_TAG_W+:ROB_TAG_W])) :
-      (have_load0[cmt_thread1] & (cmt_tag1 == head_rob_tag0[cmt_thread1*ROB_TAG_W+:ROB_TAG_W])));
-  assign cmt_store1_raw = cmt_valid[1] & have_store[cmt_thread1] & ~cmt_load1 &
-      (cmt_tag1 == store_rob_tag[cmt_thread1*ROB_TAG_W+:ROB_TAG_W]);
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_match
+      wire [ROB_TAG_W-1:0] head_tag0;
+      wire [ROB_TAG_W-1:0] head_tag1;
+      wire [ROB_TAG_W-1:0] store_tag;
+      wire                 slot0_here;
+      wire                 slot1_here;
+      wire                 slot0_load;
+      wire                 slot1_load_head0;
+      wire                 slot1_load_head1;
+      wire                 slot0_store;
+      wire                 slot1_store;
+
+      assign head_tag0  = head_rob_tag0[thread*ROB_TAG_W+:ROB_TAG_W];
+      assign head_tag1  = head_rob_tag1[thread*ROB_TAG_W+:ROB_TAG_W];
+      assign store_tag  = store_rob_tag[thread*ROB_TAG_W+:ROB_TAG_W];
+
+      assign slot0_here = cmt_valid[0] & (cmt_thread0 == thread);
+      assign slot1_here = cmt_valid[1] & (cmt_thread1 == thread);
+
+      // tag matches
+      assign slot0_load       = have_load0[thread] & (cmt_tag0 == head_tag0);
+      assign slot1_load_head0 = have_load0[thread] & (cmt_tag1 == head_tag0);
+      assign slot1_load_head1 = have_load1[thread] & (cmt_tag1 == head_tag1);
+      assign slot0_store      = have_store[thread] & (cmt_tag0 == store_tag);
+      assign slot1_store      = have_store[thread] & (cmt_tag1 == store_tag);
+
+      // slot 1 looks one load further when slot 0 took a load of this thread
+      assign load0_here[thread]  = slot0_here & slot0_load;
+      assign load1_here[thread]  = slot1_here &
+          (load0_here[thread] ? slot1_load_head1 : slot1_load_head0);
+      assign store0_here[thread] = slot0_here & slot0_store & ~slot0_load;
+      assign store1_here[thread] = slot1_here & slot1_store & ~load1_here[thread];
+
+      assign load_commit_count[thread*SLOT_CNT_W+:SLOT_CNT_W] =
+          {load0_here[thread] & load1_here[thread], load0_here[thread] ^ load1_here[thread]};
+    end
+  endgenerate
+
+  wire cmt_load0;
+  wire cmt_load1;
+  wire cmt_shift1;
+  wire cmt_store0;
+  wire cmt_store1_raw;
+  wire cmt_store1;
+
+  assign cmt_load0      = |load0_here;
+  assign cmt_load1      = |load1_here;
+  assign cmt_shift1     = cmt_load0 & (cmt_thread0 == cmt_thread1);
+  assign cmt_store0     = |store0_here;
+  assign cmt_store1_raw = |store1_here;
 
   // one store per cycle, and slot 0 has it when both would match
   assign cmt_store1 = cmt_store1_raw & ~cmt_store0;
+
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_store_commit
+      assign store_commit_one[thread] = store0_here[thread] | (store1_here[thread] & ~cmt_store0);
+    end
+  endgenerate
 
   wire [LQ_IDX_W-1:0] cmt_lq_idx0;
   wire [LQ_IDX_W-1:0] cmt_lq_idx1;
@@ -405,23 +454,7 @@ module nas_alloc (
       store_commit_entry_q[cmt_thread0*SQ_IDX_W+:SQ_IDX_W] :
       store_commit_entry_q[cmt_thread1*SQ_IDX_W+:SQ_IDX_W];
 
-  wire [NAS_THREADS*SLOT_CNT_W-1:0] load_commit_count;
-  wire [NAS_THREADS-1:0]            store_commit_one;
-  wire [SLOT_CNT_W-1:0]             load_commit_all;
-
-  generate
-    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_commit_count
-      wire load0;
-      wire load1;
-
-      assign load0 = cmt_load0 & (cmt_thread0 == thread);
-      assign load1 = cmt_load1 & (cmt_thread1 == thread);
-
-      assign load_commit_count[thread*SLOT_CNT_W+:SLOT_CNT_W] = {load0 & load1, load0 ^ load1};
-      assign store_commit_one[thread] = (cmt_store0 & (cmt_thread0 == thread)) |
-          (cmt_store1 & (cmt_thread1 == thread));
-    end
-  endgenerate
+  wire [SLOT_CNT_W-1:0] load_commit_all;
 
   assign load_commit_all = {cmt_load0 & cmt_load1, cmt_load0 ^ cmt_load1};
 
@@ -503,13 +536,34 @@ module nas_alloc (
   // ===========================================================================
   // Totals
   // ===========================================================================
+  // LQ counts move by the allocations less the commits of this cycle. Both
+  // come late from the ports, so they only select one of the sums prepared
+  // from the flops and the kill count.
+  function [LQ_CNT_W-1:0] lq_count_step;
+    input [LQ_CNT_W-1:0]   base;
+    input [SLOT_CNT_W-1:0] up;
+    input [SLOT_CNT_W-1:0] down;
+    begin
+      case ({up, down})
+        4'b0100, 4'b1001: lq_count_step = base + 1'b1;
+        4'b1000:          lq_count_step = base + LQ_CNT_TWO;
+        4'b0001, 4'b0110: lq_count_step = base - 1'b1;
+        4'b0010:          lq_count_step = base - LQ_CNT_TWO;
+        default:          lq_count_step = base;
+      endcase
+    end
+  endfunction
+
+  wire [LQ_CNT_W-1:0] lq_total_base;
+
+  assign lq_total_base = lq_total_q - lq_kill_count;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lq_total_q <= {LQ_CNT_W{1'b0}};
       sq_total_q <= {SQ_CNT_W{1'b0}};
     end else begin
-      lq_total_q <= lq_total_q + {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, lq_alloc_all} -
-          {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, load_commit_all} - lq_kill_count;
+      lq_total_q <= lq_count_step(lq_total_base, lq_alloc_all, load_commit_all);
       sq_total_q <= sq_total_q + {{(SQ_CNT_W - SLOT_CNT_W) {1'b0}}, sq_alloc_all} -
           {{(SQ_CNT_W - 1) {1'b0}}, sq_free} - sq_kill_count;
     end
@@ -546,6 +600,20 @@ module nas_alloc (
       assign load_head    = load_head_q[thread*TAG_W+:TAG_W];
       assign store_commit = store_commit_q[thread*TAG_W+:TAG_W];
 
+      // count and head steps selected by the late commit count
+      wire [LQ_CNT_W-1:0] lq_count_base;
+      reg  [TAG_W-1:0]    load_head_next;
+
+      assign lq_count_base = lq_count - lq_kill_here;
+
+      always @(*) begin
+        case (load_commit)
+          2'd0:    load_head_next = load_head;
+          2'd1:    load_head_next = load_head + 1'b1;
+          default: load_head_next = load_head + TAG_TWO;
+        endcase
+      end
+
       // -----------------------------------------------------------------------
       // Tags and counts
       // -----------------------------------------------------------------------
@@ -562,8 +630,7 @@ module nas_alloc (
           sq_count_q[thread*SQ_CNT_W+:SQ_CNT_W] <= {SQ_CNT_W{1'b0}};
           load_parity_q[thread]                 <= 1'b0;
         end else begin
-          load_head_q[thread*TAG_W+:TAG_W] <= load_head +
-              {{(TAG_W - SLOT_CNT_W) {1'b0}}, load_commit};
+          load_head_q[thread*TAG_W+:TAG_W] <= load_head_next;
           load_tail_q[thread*TAG_W+:TAG_W] <= load_tail_q[thread*TAG_W+:TAG_W] +
               {{(TAG_W - SLOT_CNT_W) {1'b0}}, lq_alloc} - lq_kill_here;
           store_head_q[thread*TAG_W+:TAG_W] <= store_head_q[thread*TAG_W+:TAG_W] +
@@ -572,9 +639,8 @@ module nas_alloc (
               {{(TAG_W - 1) {1'b0}}, store_commit_one[thread]};
           store_tail_q[thread*TAG_W+:TAG_W] <= store_tail_q[thread*TAG_W+:TAG_W] +
               {{(TAG_W - SLOT_CNT_W) {1'b0}}, sq_alloc} - {1'b0, sq_kill_here};
-          lq_count_q[thread*LQ_CNT_W+:LQ_CNT_W] <= lq_count +
-              {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, lq_alloc} -
-              {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, load_commit} - lq_kill_here;
+          lq_count_q[thread*LQ_CNT_W+:LQ_CNT_W] <=
+              lq_count_step(lq_count_base, lq_alloc, load_commit);
           sq_count_q[thread*SQ_CNT_W+:SQ_CNT_W] <= sq_count +
               {{(SQ_CNT_W - SLOT_CNT_W) {1'b0}}, sq_alloc} -
               {{(SQ_CNT_W - 1) {1'b0}}, drain_here} - sq_kill_here;
