@@ -63,6 +63,8 @@ module nas_csr (
   localparam CONTROL_CLEAR_BIT    = 1;
 
   localparam CNT_W       = REG_DATA_W;
+  localparam CNT_LOW_W   = 32;
+  localparam CNT_HIGH_W  = CNT_W - CNT_LOW_W;
   localparam INC_W       = 2;
   localparam CNT_NUM     = 7;
   localparam CNT_FORWARD = 0;
@@ -148,19 +150,40 @@ module nas_csr (
     end
   end
 
+  // Each counter is kept as a low and a high half. The high half steps on a
+  // carry foreseen from a registered flag, which is set while the upper bits
+  // of the low half are all ones, so the halves never add in series and a
+  // read sees the exact count.
   generate
     for (counter = 0; counter < CNT_NUM; counter = counter + 1) begin : g_count
-      reg [CNT_W-1:0] value_q;
+      reg  [CNT_LOW_W-1:0]  low_q;
+      reg  [CNT_HIGH_W-1:0] high_q;
+      reg                   low_full_q;
+      wire [INC_W-1:0]      inc;
+      wire [CNT_LOW_W-1:0]  low_next;
+      wire                  carry;
+
+      assign inc      = event_inc_q[counter*INC_W+:INC_W];
+      assign low_next = low_q + {{(CNT_LOW_W - INC_W) {1'b0}}, inc};
+
+      // an increment of at most two wraps only from the top two values
+      assign carry    = low_full_q & (inc[1] | (inc[0] & low_q[0]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          value_q <= {CNT_W{1'b0}};
+          low_q      <= {CNT_LOW_W{1'b0}};
+          high_q     <= {CNT_HIGH_W{1'b0}};
+          low_full_q <= 1'b0;
         end else begin
-          value_q <= value_q + {{(CNT_W-INC_W){1'b0}}, event_inc_q[counter*INC_W+:INC_W]};
+          low_q      <= low_next;
+          low_full_q <= &low_next[CNT_LOW_W-1:1];
+          if (carry) begin
+            high_q <= high_q + 1'b1;
+          end
         end
       end
 
-      assign count_value[counter*CNT_W+:CNT_W] = value_q;
+      assign count_value[counter*CNT_W+:CNT_W] = {high_q, low_q};
     end
   endgenerate
 
