@@ -114,25 +114,45 @@ module nas_pred (
   // ===========================================================================
   // Epoch timer and counter
   // ===========================================================================
+  // The interval compare is made one cycle ahead and registered, so that a
+  // bump leaves a flop through one gate. The timer therefore works to the
+  // interval of the previous cycle, and a new interval takes effect one
+  // cycle after the register holds it.
+  localparam [EPOCH_CNT_W:0] EPOCH_AHEAD = 2;
+
   reg  [EPOCH_CNT_W-1:0] epoch_timer_q;
+  reg                    epoch_timer_on_q;
+  reg                    epoch_timer_expire_q;
   wire                   epoch_timer_on;
-  wire [EPOCH_CNT_W:0]   epoch_timer_inc;
-  wire                   epoch_timer_expire;
+  wire                   epoch_timer_restart;
+  wire [EPOCH_CNT_W:0]   epoch_timer_ahead;
+  wire                   epoch_timer_expire_next;
   wire                   epoch_bump;
 
-  assign epoch_timer_on     = |csr_epoch_interval;
-  assign epoch_timer_inc    = {1'b0, epoch_timer_q} + 1'b1;
-  assign epoch_timer_expire = epoch_timer_on && (epoch_timer_inc >= {1'b0, csr_epoch_interval});
-  assign epoch_bump         = csr_epoch_clear || epoch_timer_expire;
+  assign epoch_timer_on      = |csr_epoch_interval;
+  assign epoch_bump          = csr_epoch_clear || epoch_timer_expire_q;
+  assign epoch_timer_restart = epoch_bump || !epoch_timer_on_q;
+
+  // next cycle's timer plus one, against this cycle's interval
+  assign epoch_timer_ahead       = {1'b0, epoch_timer_q} + EPOCH_AHEAD;
+  assign epoch_timer_expire_next = epoch_timer_on && (epoch_timer_restart ?
+      (csr_epoch_interval == {{(EPOCH_CNT_W - 1) {1'b0}}, 1'b1}) :
+      (epoch_timer_ahead >= {1'b0, csr_epoch_interval}));
 
   // A bump from either source restarts the interval.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_timer_q <= {EPOCH_CNT_W{1'b0}};
-    end else if (epoch_bump || !epoch_timer_on) begin
-      epoch_timer_q <= {EPOCH_CNT_W{1'b0}};
+      epoch_timer_q        <= {EPOCH_CNT_W{1'b0}};
+      epoch_timer_on_q     <= 1'b0;
+      epoch_timer_expire_q <= 1'b0;
     end else begin
-      epoch_timer_q <= epoch_timer_inc[EPOCH_CNT_W-1:0];
+      epoch_timer_on_q     <= epoch_timer_on;
+      epoch_timer_expire_q <= epoch_timer_expire_next;
+      if (epoch_timer_restart) begin
+        epoch_timer_q <= {EPOCH_CNT_W{1'b0}};
+      end else begin
+        epoch_timer_q <= epoch_timer_q + 1'b1;
+      end
     end
   end
 

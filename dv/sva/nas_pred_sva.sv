@@ -30,7 +30,10 @@ module nas_pred_sva (
     pred_train_event,
     pred_train_drop_event,
     pred_epoch_count,
+    csr_epoch_interval,
     epoch_bump,
+    epoch_timer_q,
+    epoch_timer_expire_q,
     entry_valid_q,
     train_read,
     train_write0,
@@ -70,7 +73,10 @@ module nas_pred_sva (
   input logic                             pred_train_event;
   input logic                             pred_train_drop_event;
   input logic [EPOCH_CNT_W-1:0]           pred_epoch_count;
+  input logic [EPOCH_CNT_W-1:0]           csr_epoch_interval;
   input logic                             epoch_bump;
+  input logic [EPOCH_CNT_W-1:0]           epoch_timer_q;
+  input logic                             epoch_timer_expire_q;
   input logic [PRED_ENTRIES-1:0]          entry_valid_q;
   input logic                             train_read;
   input logic                             train_write0;
@@ -359,6 +365,14 @@ module nas_pred_sva (
   a_epoch_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled1 |-> (pred_epoch_count == $past(pred_epoch_count) + ($past(epoch_bump) ? 1 : 0)));
+
+  // The compare made a cycle ahead matches a direct compare of the timer with
+  // the interval of the previous cycle.
+  a_epoch_expire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 |-> (epoch_timer_expire_q ==
+                    (($past(csr_epoch_interval) != '0) &&
+                     ({1'b0, epoch_timer_q} + 1 >= {1'b0, $past(csr_epoch_interval)}))));
 
   a_valid_only_by_training :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -103,9 +103,10 @@ module tb_nas_pred;
   bit              ref_thread [PRED_ENTRIES];
   bit [VEC_W-1:0]  ref_vec    [PRED_ENTRIES];
 
-  // epoch
+  // epoch, timed to the interval of the previous cycle
   int unsigned     ref_timer;
   int unsigned     ref_epochs;
+  int unsigned     ref_interval;
 
   // training in flight
   bit              tr_busy;
@@ -184,8 +185,9 @@ module tb_nas_pred;
 
   task automatic ref_reset();
     for (int i = 0; i < PRED_ENTRIES; i++) ref_valid[i] = 0;
-    ref_timer  = 0;
-    ref_epochs = 0;
+    ref_timer    = 0;
+    ref_epochs   = 0;
+    ref_interval = csr_epoch_interval;
     tr_busy    = 0;
     tr_resolve = 0;
     for (int s = 0; s < DISP_SLOTS; s++) begin
@@ -461,7 +463,7 @@ module tb_nas_pred;
 
     // epoch
     bump = csr_epoch_clear;
-    if (csr_epoch_interval != 0 && ref_timer + 1 >= csr_epoch_interval) bump = 1;
+    if (ref_interval != 0 && ref_timer + 1 >= ref_interval) bump = 1;
     if (pred_epoch_count !== 32'(ref_epochs)) fail($sformatf("epoch count %0d expected %0d", pred_epoch_count, ref_epochs));
 
     // control outputs are never unknown
@@ -528,11 +530,12 @@ module tb_nas_pred;
       for (int i = 0; i < PRED_ENTRIES; i++) ref_valid[i] = 0;
       ref_epochs++;
       ref_timer = 0;
-    end else if (csr_epoch_interval != 0) begin
+    end else if (ref_interval != 0) begin
       ref_timer++;
     end else begin
       ref_timer = 0;
     end
+    ref_interval = csr_epoch_interval;
 
     hold_q = pred_hold_req;
   endtask
