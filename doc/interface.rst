@@ -522,7 +522,9 @@ Offset  Name                  Access  Meaning
 ======  ====================  ======  =======================================
 
 Other offsets read as zero and ignore writes. A counter read shows the
-events up to two cycles before the cycle in which the request is accepted. The C header
+events up to two cycles before the cycle in which the request is accepted. A
+new ``EPOCH_INTERVAL`` is compared with the elapsed cycles from the second
+cycle after the write is accepted. The C header
 ``include/nas_lsu_regs.h`` gives the same map.
 
 7. Not implemented in this release
