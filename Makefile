@@ -319,17 +319,29 @@ MUTANT_RESULTS ?= $(MUTANT_DIR)/results.rst
 # Wall-clock limit of one mutant's build and run in seconds; the unit tests
 # take under 10 s each
 MUTANT_TIMEOUT ?= 120
+YOSYS          ?= yosys
 
-mutants: check-tools
-	@MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+MUTANT_ENV = MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
 	MUTANT_TEST_LIST=$(TEST_LIST) MUTANT_UNIT_LIST=$(UNIT_LIST) \
 	MUTANT_SIM_CHECK='$(SIM_CHECK)' \
 	MUTANT_SIM_RUN='$(call SIM_RUN,@SEED@,+test=@TEST@ +seed=@SEED@)' \
 	MUTANT_UNIT_CHECK='$(call SIM_UNIT_CHECK,@TOP@,@LIST@)' \
 	MUTANT_UNIT_RUN='$(call SIM_UNIT_RUN,@TOP@,@LIST@,@SEED@,+test=@TEST@ +seed=@SEED@)' \
 	MUTANT_BUILD_ERROR_RE='$(SIM_BUILD_ERROR_RE)' \
-	MUTANT_RUN_ERROR_RE='$(SIM_RUN_ERROR_RE)' \
-	python3 dv/mutants/run.py --waivers $(MUTANT_WAIVERS) --results $(MUTANT_RESULTS) $(MUTANT_TABLE)
+	MUTANT_RUN_ERROR_RE='$(SIM_RUN_ERROR_RE)' MUTANT_YOSYS=$(YOSYS)
+
+.PHONY: mutants-prove
+
+mutants: check-tools
+	@$(MUTANT_ENV) python3 dv/mutants/run.py --waivers $(MUTANT_WAIVERS) --results $(MUTANT_RESULTS) $(MUTANT_TABLE)
+
+# Equivalence of one survivor: make mutants-prove MUTANT=ID compares the
+# unit with and without the mutant, registers matched by name. A whole unit
+# can take many minutes, so this stays out of make mutants.
+mutants-prove:
+	@[ -n "$(MUTANT)" ] || { echo "mutants-prove: give MUTANT=ID"; exit 1; }
+	@command -v $(YOSYS) > /dev/null || { echo "missing tool: $(YOSYS)"; exit 1; }
+	@$(MUTANT_ENV) python3 dv/mutants/run.py --prove $(MUTANT) $(MUTANT_TABLE)
 
 # -----------------------------------------------------------------------------
 # Clean

@@ -22,6 +22,7 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "seed", "unit
 SKIP = {"build", ".git"}
 MAX_WAIVERS = 2
 TOP_LISTS = ["rtl/nas_lsu_sim.f", "dv/tb.f"]
+DESIGN_TOP = "nas_lsu"
 
 
 # -----------------------------------------------------------------------------
@@ -44,6 +45,7 @@ SIM_CHECK = setting("MUTANT_SIM_CHECK")
 SIM_RUN = setting("MUTANT_SIM_RUN")
 UNIT_CHECK = setting("MUTANT_UNIT_CHECK")
 UNIT_RUN = setting("MUTANT_UNIT_RUN")
+YOSYS = os.environ.get("MUTANT_YOSYS", "yosys")
 BUILD_ERROR = re.compile(setting("MUTANT_BUILD_ERROR_RE"), re.MULTILINE)
 RUN_ERROR = re.compile(setting("MUTANT_RUN_ERROR_RE"), re.MULTILINE)
 
@@ -122,6 +124,23 @@ def read_waivers(path, rows):
     return waivers
 
 
+def list_includes(file_list, seen=None):
+    """Include folders that a file list names, following -f."""
+    seen = set() if seen is None else seen
+    folders = []
+    if file_list in seen or not os.path.isfile(file_list):
+        return folders
+    seen.add(file_list)
+    with open(file_list) as handle:
+        words = handle.read().split()
+    for index, word in enumerate(words):
+        if word.startswith("+incdir+"):
+            folders += [folder for folder in word[len("+incdir+"):].split("+") if folder]
+        elif word == "-f" and index + 1 < len(words):
+            folders += list_includes(os.path.normpath(words[index + 1]), seen)
+    return folders
+
+
 def list_files(file_list, seen=None):
     """Source files that a file list reads, following -f and -F."""
     seen = set() if seen is None else seen
@@ -178,6 +197,8 @@ class Test:
             self.check = fill(UNIT_CHECK, substitute)
             self.run = fill(UNIT_RUN, substitute)
             self.sources = list_files(file_list)
+            self.includes = list_includes(file_list)
+            self.design = top[len("tb_"):] if top.startswith("tb_") else top
         else:
             if (self.name, self.seed) not in top_tests:
                 self.problem = "%s seed %s is not a line of %s" % (self.name, self.seed, TEST_LIST)
@@ -186,8 +207,11 @@ class Test:
             self.check = fill(SIM_CHECK, substitute)
             self.run = fill(SIM_RUN, substitute)
             self.sources = set()
+            self.includes = []
             for file_list in TOP_LISTS:
                 self.sources |= list_files(file_list)
+                self.includes += list_includes(file_list)
+            self.design = DESIGN_TOP
 
     @property
     def key(self):
@@ -373,6 +397,56 @@ def judge(row, test, base):
 
 
 # -----------------------------------------------------------------------------
+# Equivalence of a survivor
+# -----------------------------------------------------------------------------
+def prove(row, test):
+    """Compares the design with and without the mutant, registers matched by name.
+
+    Returns 0 when every output and register is proved equal.
+    """
+    if test.problem:
+        sys.exit("mutants: %s: %s" % (row["id"], test.problem))
+    folder = make_copy(row["id"] + "_prove")
+    problem, note = apply_mutant(folder, row)
+    if problem:
+        sys.exit("mutants: %s: %s" % (row["id"], problem))
+    design = sorted(path for path in test.sources if path.startswith("rtl/"))
+    script = []
+    for side, base in (("gold", ROOT), ("gate", folder)):
+        includes = " ".join("-I " + os.path.join(base, folder_name) for folder_name in test.includes)
+        files = " ".join(os.path.join(base, path) for path in design)
+        script += ["read_verilog -sv %s %s" % (includes, files),
+                   "prep -flatten -top %s" % test.design,
+                   "rename %s %s" % (test.design, side),
+                   "design -stash %s" % side]
+    script += ["design -copy-from gold -as gold gold",
+               "design -copy-from gate -as gate gate",
+               "async2sync",
+               "equiv_make gold gate equiv",
+               "hierarchy -top equiv",
+               "equiv_simple -seq 2",
+               "equiv_induct",
+               "equiv_status -assert"]
+    with open(os.path.join(folder, "prove.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    print("mutants: proving %s (%s of %s) equal to %s%s" % (
+        row["id"], row["operator"], row["file"], test.design, "; " + note if note else ""))
+    start = time.time()
+    code = subprocess.run([YOSYS, "-ql", "prove.log", "prove.ys"], cwd=folder,
+                          stdin=subprocess.DEVNULL).returncode
+    seconds = time.time() - start
+    with open(os.path.join(folder, "prove.log"), errors="replace") as handle:
+        proved = "Equivalence successfully proven!" in handle.read()
+    if code == 0 and proved:
+        print("mutants: %s is equivalent: every output and register of %s proved equal in %d s" % (
+            row["id"], test.design, round(seconds)))
+        return 0
+    print("mutants: %s not proved equal in %d s (%s)" % (
+        row["id"], round(seconds), os.path.relpath(os.path.join(folder, "prove.log"), ROOT)))
+    return 1
+
+
+# -----------------------------------------------------------------------------
 # Results
 # -----------------------------------------------------------------------------
 def rst_table(header, body):
@@ -477,6 +551,8 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--results", default=None, help="results file, by default in MUTANT_DIR")
     parser.add_argument("--only", action="append", default=[], help="run only this mutant id")
+    parser.add_argument("--prove", default=None, metavar="ID",
+                        help="prove the design equal with and without this mutant instead")
     args = parser.parse_args()
 
     start = time.time()
@@ -490,6 +566,12 @@ def main():
     unit_lines = read_unit_list(UNIT_LIST)
     top_tests = read_test_list(TEST_LIST)
     os.makedirs(WORK, exist_ok=True)
+
+    if args.prove:
+        chosen = [row for row in rows if row["id"] == args.prove]
+        if not chosen:
+            sys.exit("mutants: no mutant %s in %s" % (args.prove, args.table))
+        sys.exit(prove(chosen[0], Test(chosen[0], unit_lines, top_tests)))
 
     tests = [Test(row, unit_lines, top_tests) for row in rows]
     distinct = {}
