@@ -40,9 +40,6 @@ SIM_RUN         = $(SIM_EXE) sim $(SIM_FILES) --seed $(1) \
 SIM_UNIT_CHECK  = $(SIM_EXE) sim --lint-only --timescale $(TIMESCALE) -f $(2) --top $(1)
 SIM_UNIT_RUN    = $(SIM_EXE) sim --timescale $(TIMESCALE) -f $(2) --top $(1) --seed $(3) $(4)
 
-# One unit smoke test: $(call UNIT_SIM_RUN,TOP,FILE_LIST,SEED,PLUSARGS)
-UNIT_SIM_RUN    = $(SIM_EXE) sim --timescale $(TIMESCALE) -f $(2) --top $(1) --seed $(3) $(4)
-
 # Log lines of a failed build or run, beside the exit code
 SIM_BUILD_ERROR_RE := ^[^ :]+:[0-9]+: error:
 SIM_RUN_ERROR_RE   := ^(ERROR|FATAL):
