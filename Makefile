@@ -175,7 +175,7 @@ unit: check-tools
 	@[ -s $(UNIT_DIR)/runs.txt ] || { echo "unit: $(UNIT_LIST) lists no run"; exit 1; }
 	@while read -r top list test seed; do \
 	  log=$(UNIT_DIR)/$$top.$$test.$$seed.log; \
-	  echo "rc=0; timeout -k 10 $(RUN_TIMEOUT) $(call UNIT_SIM_RUN,$$top,$$list,$$seed,+test=$$test +seed=$$seed) > $$log 2>&1 < /dev/null || rc=\$$?; echo \$$rc > $$log.rc"; \
+	  echo "rc=0; timeout -k 10 $(RUN_TIMEOUT) $(call SIM_UNIT_RUN,$$top,$$list,$$seed,+test=$$test +seed=$$seed) > $$log 2>&1 < /dev/null || rc=\$$?; echo \$$rc > $$log.rc"; \
 	done < $(UNIT_DIR)/runs.txt > $(UNIT_DIR)/commands.sh
 	@xargs -P $(NPROC) -I CMD bash -c CMD < $(UNIT_DIR)/commands.sh
 	@passed=0; failed=0; \
