@@ -246,7 +246,8 @@ module nas_ldpipe_sva (
   a_fwd_hit_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_fwd_hit_c2 |-> ldp_fwd_valid_c2);
 
-  // A hit reported without a forward is an issue that waits at C3.
+  // A hit reported without a forward is an issue that waits at C3 for a
+  // partial store.
   a_hit_forward_or_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldp_fwd_hit_c2 |-> c2_full_forward || c2_waits);
@@ -254,8 +255,7 @@ module nas_ldpipe_sva (
   a_wait_retries :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldp_fwd_valid_c2 && c2_waits |=>
-                   !ldp_res_valid_c3 ||
-                   ldp_res_kind_c3 inside {RES_WAIT_STORE, RES_WAIT_DRAIN});
+                   !ldp_res_valid_c3 || (ldp_res_kind_c3 == RES_WAIT_STORE));
 
   a_res_from_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -551,9 +551,10 @@ module tb_nas_ldpipe;
     n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
     if (exp) begin
       check("fwd idx", ldp_fwd_idx_c2 == c2r.idx);
-      // an issue that waits at C3 reports a hit from the store before its tail
-      check("fwd hit", ldp_fwd_hit_c2 == (n3.full || n3.partial || n3.fwait));
-      if (n3.partial || n3.fwait) begin
+      // an issue that waits for a partial store reports a hit from the store
+      // before its tail
+      check("fwd hit", ldp_fwd_hit_c2 == (n3.full || n3.partial));
+      if (n3.partial) begin
         check("wait tag", ldp_fwd_tag_c2 == c2r.tail - 1'b1);
         cnt_wait_hit_c2++;
       end else if (n3.full) begin
