@@ -201,10 +201,7 @@ module nas_pred (
   assign train_take_keep  = train_take && csr_train_enable && (lq_train_dist < VEC_W);
   assign train_take_drop  = train_take && !train_take_keep;
 
-  // Dispatch is held from the cycle a request is taken. A load flushed by the
-  // violation that made the request is then dispatched again only after the
-  // new word is written, so it does not repeat the violation.
-  assign pred_hold_req    = (train_state_q != TRAIN_IDLE) || train_take_keep;
+  assign pred_hold_req    = (train_state_q != TRAIN_IDLE);
 
   // table accesses, each only in a held cycle
   assign train_read   = (train_state_q == TRAIN_READ) && alloc_hold_ack;

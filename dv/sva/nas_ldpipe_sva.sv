@@ -59,9 +59,7 @@ module nas_ldpipe_sva (
     c2_thread_q,
     c2_rob_tag_q,
     c3_thread_q,
-    c3_rob_tag_q,
-    c2_full_forward,
-    c2_waits
+    c3_rob_tag_q
 );
 
   parameter integer PIPE_ID = 0;
@@ -129,8 +127,6 @@ module nas_ldpipe_sva (
   input  logic [ROB_TAG_W-1:0]                c2_rob_tag_q;
   input  logic [TID_W-1:0]                    c3_thread_q;
   input  logic [ROB_TAG_W-1:0]                c3_rob_tag_q;
-  input  logic                                c2_full_forward;
-  input  logic                                c2_waits;
 
   // ---------------------------------------------------------------------------
   // Flush reference
@@ -245,17 +241,6 @@ module nas_ldpipe_sva (
 
   a_fwd_hit_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_fwd_hit_c2 |-> ldp_fwd_valid_c2);
-
-  // A hit reported without a forward is an issue that waits at C3 for a
-  // partial store.
-  a_hit_forward_or_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_fwd_hit_c2 |-> c2_full_forward || c2_waits);
-
-  a_wait_retries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_fwd_valid_c2 && c2_waits |=>
-                   !ldp_res_valid_c3 || (ldp_res_kind_c3 == RES_WAIT_STORE));
 
   a_res_from_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -282,10 +282,9 @@ module nas_pred_sva (
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) pending_next <= 3'd1);
 
-  // The hold starts in the cycle that takes a request.
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pred_hold_req |-> (pending_q == 2'd1) || train_keep);
+      pred_hold_req |-> (pending_q == 2'd1));
 
   // request fields seen at the table writes
   logic [TID_W-1:0]      req_thread_q;

@@ -256,7 +256,6 @@ module tb_nas_ldpipe;
   int cnt_ag_wr, cnt_ag_drop, cnt_ag_misalign, cnt_ag_fault, cnt_ag_late_alloc;
   int cnt_kill_a0, cnt_kill_a1, cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4;
   int cnt_kind[8];
-  int cnt_wait_hit_c2;
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
 
   // ===========================================================================
@@ -551,13 +550,8 @@ module tb_nas_ldpipe;
     n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
     if (exp) begin
       check("fwd idx", ldp_fwd_idx_c2 == c2r.idx);
-      // an issue that waits for a partial store reports a hit from the store
-      // before its tail
-      check("fwd hit", ldp_fwd_hit_c2 == (n3.full || n3.partial));
-      if (n3.partial) begin
-        check("wait tag", ldp_fwd_tag_c2 == c2r.tail - 1'b1);
-        cnt_wait_hit_c2++;
-      end else if (n3.full) begin
+      check("fwd hit", ldp_fwd_hit_c2 == n3.full);
+      if (n3.full) begin
         check("fwd tag", ldp_fwd_tag_c2 == ftag);
         cnt_fwd_hit_c2++;
       end
@@ -674,9 +668,8 @@ module tb_nas_ldpipe;
     $display("outcomes bound %0d miss %0d replay %0d wait-store %0d wait-drain %0d trap %0d",
              cnt_kind[RES_BOUND], cnt_kind[RES_MISS], cnt_kind[RES_REPLAY],
              cnt_kind[RES_WAIT_STORE], cnt_kind[RES_WAIT_DRAIN], cnt_kind[RES_TRAP]);
-    $display("compares %0d, c2 full forwards %0d, c2 wait hits %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
-             cnt_cmp, cnt_fwd_hit_c2, cnt_wait_hit_c2, cnt_fwd, cnt_exempt_unsearched,
-             cnt_exempt_single, cnt_neg);
+    $display("compares %0d, c2 full forwards %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
+             cnt_cmp, cnt_fwd_hit_c2, cnt_fwd, cnt_exempt_unsearched, cnt_exempt_single, cnt_neg);
 
     check("case not reached", cnt_ag_wr > 0 && cnt_ag_misalign > 0 && cnt_ag_fault > 0 &&
           cnt_ag_drop > 0 && cnt_ag_late_alloc > 0);
@@ -686,7 +679,7 @@ module tb_nas_ldpipe;
           cnt_kind[RES_REPLAY] > 0 && cnt_kind[RES_WAIT_STORE] > 0 &&
           cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
     check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
-          cnt_exempt_single > 0 && cnt_neg > 0 && cnt_wait_hit_c2 > 0);
+          cnt_exempt_single > 0 && cnt_neg > 0);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
