@@ -110,8 +110,9 @@ Each known issue is listed with its reason. The first two are failing tests
 that stay in the list, marked `known` in `dv/tests.txt`.
 
 - `replay_list_walk` forwards 70.0 % of its warm forwarding cases without an
-  ordering flush, against the 97 % target. The cause is under investigation in
-  the predictor and ordering checker.
+  ordering flush, against the 97 % target. The cause is not found yet. A
+  change of the load pipe's recheck rule and of the predictor's dispatch hold
+  lowered it to 28.4 % and was reverted.
 - `replay_late_data` forwards 96.2 %, just under the 97 % target.
 - `replay_store_distance` is also marked `known`: it has only four forwarding
   cases, so one miss takes it below the target.
