@@ -72,7 +72,7 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the RTL and testbench file
-lists. `make test` runs the unit smoke tests in Verilator and every line of
+lists. `make test` runs the unit smoke tests in the simulator and every line of
 `dv/tests.txt` in the simulator and in Verilator, with the bound checkers on.
 `make elab` is the elaboration check of the whole design for latches,
 combinational loops and undriven or multiply driven nets. `make mutants`
