@@ -110,10 +110,18 @@ Each known issue is listed with its reason. The first two are failing tests
 that stay in the list, marked `known` in `dv/tests.txt`.
 
 - `replay_list_walk` forwards 70.0 % of its warm forwarding cases without an
-  ordering flush, against the 97 % target. The cause is not found yet. A
-  change of the load pipe's recheck rule and of the predictor's dispatch hold
-  lowered it to 28.4 % and was reverted.
-- `replay_late_data` forwards 96.2 %, just under the 97 % target.
+  ordering flush, against the 97 % target. The main cause is the choice of
+  the forwarding prediction: when the vector holds several dynamic copies of
+  one store, the lowest set bit is often a store to another address, and the
+  load reads the L1 and is flushed later. A retry through the next predicted
+  store, which needs new ports between the predictor, the load queue and the
+  load pipes, reached about 96.5 % on this trace outside the repository and is
+  not built. A change of the load pipe's recheck rule and of the predictor's
+  dispatch hold lowered the rate to 28.4 % and was reverted.
+- A load flushed by a violation can be dispatched again before its training
+  is written to the table, and is then flushed once more.
+- `replay_late_data` forwards 96.2 %, just under the 97 % target, for the
+  same cause (one PC storing into four slots in turn).
 - `replay_store_distance` is also marked `known`: it has only four forwarding
   cases, so one miss takes it below the target.
 - LR, SC, AMO and FENCE are not implemented and trap as illegal instructions.
