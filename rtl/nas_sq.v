@@ -230,13 +230,22 @@ module nas_sq (
   // ===========================================================================
   // Flush kill
   // ===========================================================================
+  // op of the flushed thread at or after the registered flush tag
+  function automatic flush_hit;
+    input [TID_W-1:0]     thread;
+    input [ROB_TAG_W-1:0] rob_tag;
+    reg   [ROB_TAG_W-1:0] diff;
+    begin
+      diff      = rob_tag - alloc_flush_rob_tag_f1;
+      flush_hit = alloc_flush_f1 && (thread == alloc_flush_thread_f1) && !diff[ROB_TAG_W-1];
+    end
+  endfunction
+
   genvar e;
   generate
     for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_kill
-      wire [ROB_TAG_W-1:0] rob_diff = entry_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] -
-          alloc_flush_rob_tag_f1;
-      assign sq_flush_kill[e] = alloc_flush_f1 & entry_valid[e] & ~entry_committed[e] &
-          (entry_thread[e*TID_W+:TID_W] == alloc_flush_thread_f1) & ~rob_diff[ROB_TAG_W-1];
+      assign sq_flush_kill[e] = entry_valid[e] & ~entry_committed[e] &
+          flush_hit(entry_thread[e*TID_W+:TID_W], entry_rob_tag[e*ROB_TAG_W+:ROB_TAG_W]);
     end
   endgenerate
 
@@ -268,9 +277,7 @@ module nas_sq (
     end
   end
 
-  wire [ROB_TAG_W-1:0]     a0_rob_diff = stop_rob_tag - alloc_flush_rob_tag_f1;
-  wire                     a0_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == stop_thread) &
-      ~a0_rob_diff[ROB_TAG_W-1];
+  wire                     a0_killed = flush_hit(stop_thread, stop_rob_tag);
   wire                     a0_take = stop_valid & a0_entry_valid &
       (a0_entry_thread == stop_thread) & (a0_entry_rob_tag == stop_rob_tag) & ~a0_killed;
 
@@ -306,9 +313,7 @@ module nas_sq (
   end
 
   // a1 address add
-  wire [ROB_TAG_W-1:0]     a1_rob_diff = a1_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                     a1_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == a1_thread_q) &
-      ~a1_rob_diff[ROB_TAG_W-1];
+  wire                     a1_killed = flush_hit(a1_thread_q, a1_rob_tag_q);
   wire                     a1_pass = a1_valid_q & ~a1_killed;
   wire [PA_W-1:0]          a1_addr;
   wire                     a1_fault;
@@ -377,9 +382,7 @@ module nas_sq (
   end
 
   // a2 checks
-  wire [ROB_TAG_W-1:0]     a2_rob_diff = a2_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                     a2_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == a2_thread_q) &
-      ~a2_rob_diff[ROB_TAG_W-1];
+  wire                     a2_killed = flush_hit(a2_thread_q, a2_rob_tag_q);
   wire                     a2_match = a2_valid_q & a2_entry_valid &
       (a2_entry_thread == a2_thread_q) & (a2_entry_rob_tag == a2_rob_tag_q) & ~a2_killed;
 
@@ -451,9 +454,7 @@ module nas_sq (
     end
   end
 
-  wire [ROB_TAG_W-1:0]     rsearch_rob_diff = rsearch_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                     rsearch_killed = alloc_flush_f1 &
-      (alloc_flush_thread_f1 == rsearch_thread_q) & ~rsearch_rob_diff[ROB_TAG_W-1];
+  wire                     rsearch_killed = flush_hit(rsearch_thread_q, rsearch_rob_tag_q);
 
   assign sq_rsearch_valid  = rsearch_valid_q & ~rsearch_killed;
   assign sq_rsearch_thread = rsearch_thread_q;
@@ -485,9 +486,7 @@ module nas_sq (
     end
   end
 
-  wire [ROB_TAG_W-1:0]     s1_rob_diff = stdata_rob_tag - alloc_flush_rob_tag_f1;
-  wire                     s1_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == stdata_thread) &
-      ~s1_rob_diff[ROB_TAG_W-1];
+  wire                     s1_killed = flush_hit(stdata_thread, stdata_rob_tag);
   wire                     s1_take = stdata_valid & s1_entry_valid &
       (s1_entry_thread == stdata_thread) & (s1_entry_rob_tag == stdata_rob_tag) & ~s1_killed;
 
@@ -540,9 +539,7 @@ module nas_sq (
     end
   end
 
-  wire [ROB_TAG_W-1:0]     s2_rob_diff = s2_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                     s2_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == s2_thread_q) &
-      ~s2_rob_diff[ROB_TAG_W-1];
+  wire                     s2_killed = flush_hit(s2_thread_q, s2_rob_tag_q);
   wire                     s2_match = s2_valid_q & s2_entry_valid &
       (s2_entry_thread == s2_thread_q) & (s2_entry_rob_tag == s2_rob_tag_q) & ~s2_killed;
   reg  [DATA_W-1:0]        s2_lanes;
