@@ -108,7 +108,12 @@ Port                     Dir  Width    Meaning
 ``disp_fence_pred``      in   2x4      FENCE predecessor set {I,O,R,W}
 ``disp_fence_succ``      in   2x4      FENCE successor set {I,O,R,W}
 ``disp_ready``           out  2x1      Per thread: ops of the thread are
-                                       accepted this cycle
+                                       accepted this cycle, within its room
+``disp_lq_room``         out  2x2      Per thread: LQ entries the thread may
+                                       take this cycle (0 none, 1 one, 2 two
+                                       or more)
+``disp_sq_room``         out  2x2      Per thread: SQ entries the thread may
+                                       take this cycle, coded as above
 ``disp_resp_valid``      out  2        Slot was accepted in the previous
                                        cycle
 ``disp_resp_lq_idx``     out  2x6      LQ index of an accepted load
@@ -118,14 +123,30 @@ Port                     Dir  Width    Meaning
 A slot is accepted when ``disp_valid`` is set and ``disp_ready`` of its
 thread is high, unless a flush of the same thread is presented on the flush
 port in the same cycle. In that case the op is dropped, is not answered on
-``disp_resp_valid``, and must be dispatched again after the flush. Ready is a
-flop output. When ready of a thread is high, any two ops of that thread, or
-one op of each thread with both ready, are accepted together. A thread whose
-share is full never holds back the other thread.
+``disp_resp_valid``, and must be dispatched again after the flush. Ready and
+room are flop outputs. In one cycle the dispatcher must not present more
+loads of a thread than its ``disp_lq_room``, nor more stores of a thread
+than its ``disp_sq_room``. The block may assume this and does not check it
+at run time. Any set of ops within the room of each thread is accepted
+together. A thread whose share is full never holds back the other thread.
+
+Room is worked out for both threads together, so that ops presented by both
+threads within their rooms always fit. Room 1 or 2 is offered from the
+thread's unused minimum first and from the shared pool after it. The pool
+entries offered to the two threads in one cycle never exceed the free pool
+entries beyond both threads' unused minimums. When fewer than four such
+entries are free, they are split between the threads, and the thread that
+gets the odd entry alternates from one such split to the next. A thread can
+therefore reach exactly its minimum plus whatever the pool holds for it, one
+op at a time or two. Room may be lower than the free entries for a cycle
+after entries are taken or returned.
 
 ``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
 thread ``t``, and for a few cycles while the predictor is trained (both
-threads). Dispatch must not depend on ready rising at a given time.
+threads). After an ordering-flush request of thread ``t``, ``disp_ready[t]``
+stays low until the training of that violation is written or dropped, so the
+re-executed load is dispatched with its new prediction. Dispatch must not
+depend on ready rising at a given time.
 
 ``disp_resp_valid[s]`` is high in the cycle after slot ``s`` was accepted.
 For a load it carries the LQ index, for a store the SQ index. The index is
@@ -414,11 +435,22 @@ store is reported on the completion port.
 -----------
 
 The L1 request of a load is made one cycle after the load is selected for
-issue. A load that hits in the L1, or takes all its bytes from one older
-store of its thread, writes back three cycles after its L1 request, which is
-four cycles after its select. A load whose bytes are only partly written by
-the older store it reads waits until that store has drained and then
-executes again. A load that misses waits for its fill.
+issue. A load that hits in the L1, or takes all its bytes from its predicted
+store, writes back three cycles after its L1 request, which is four cycles
+after its select. A load whose bytes are only partly written by the older
+store it reads waits until that store has drained and then executes again.
+A load that misses waits for its fill.
+
+A load may have a second predicted store, the next younger one that its
+prediction names. Such a load takes two comparison slots of its pipe, so the
+pipe selects no load in the cycle after its select. When the first predicted
+store is completed and writes none of the load's bytes, the second is
+compared in the next cycle. When it writes all of them, the load forwards
+from it and writes back five cycles after its select, and when it writes
+only some, the load waits for it to drain. Otherwise the L1 value is written
+back in the usual cycle. No deeper prediction is tried. Latency is counted
+from the first select of an execution, and every load that hits writes back
+four cycles after it, and every forwarded load four or five cycles after it.
 
 Each load pipe makes at most one store-queue address comparison per cycle.
 
@@ -437,8 +469,14 @@ line.
 The 64 LQ and 48 SQ entries are shared. Each thread is guaranteed 16 LQ and
 12 SQ entries, and the remaining 32 LQ and 24 SQ entries form a pool that a
 thread may use while the pool has room beyond the other thread's unused
-minimum. When both threads have loads ready on one pipe, the pipe serves them
-in turn. Drains alternate between the threads.
+minimum (Section 4.1 gives the room rule). When both threads have loads
+ready on one pipe, the pipe serves them in turn. Drains alternate between the
+threads, and a thread whose oldest undrained store waits for a fill does not
+hold the drain port.
+
+The oldest load of a thread is selected at the latest in the fourth cycle in
+which it is ready for issue. Ready means that its address is known and that
+it waits on no store, fill, replay delay or drain.
 
 5.5 Meeting cases
 -----------------
@@ -552,6 +590,9 @@ Net                       Width  Meaning
                                  store
 ``lsm_sel_valid_c0``      2      Bit ``p`` is high in a cycle in which a load
                                  is selected for pipe ``p``
+``ldp_walk_event``        2      Bit ``p`` is high in a cycle in which load
+                                 pipe ``p`` compares a load's second
+                                 predicted store
 ========================  =====  ============================================
 
 9. Rules for atomics

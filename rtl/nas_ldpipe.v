@@ -234,9 +234,18 @@ module nas_ldpipe (
   wire                                       a0_kill;
   wire                                       a0_take;
 
-  assign a0_entry_match = lq_valid[ldop_lq_idx] &&
-                          (lq_thread[ldop_lq_idx*TID_W+:TID_W] == ldop_thread) &&
-                          (lq_rob_tag[ldop_lq_idx*ROB_TAG_W+:ROB_TAG_W] == ldop_rob_tag);
+  nas_own_match #(
+      .ENTRIES               (LQ_ENTRIES),
+      .IDX_W                 (LQ_IDX_W)
+  ) u_a0_own (
+      .entry_valid           (lq_valid),
+      .entry_thread          (lq_thread),
+      .entry_rob_tag         (lq_rob_tag),
+      .idx                   (ldop_lq_idx),
+      .thread                (ldop_thread),
+      .rob_tag               (ldop_rob_tag),
+      .match                 (a0_entry_match)
+  );
 
   assign a0_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
                              ldop_thread, ldop_rob_tag);
@@ -351,9 +360,18 @@ module nas_ldpipe (
     endcase
   end
 
-  assign a2_entry_match = lq_valid[a2_idx_q] &&
-                          (lq_thread[a2_idx_q*TID_W+:TID_W] == a2_thread_q) &&
-                          (lq_rob_tag[a2_idx_q*ROB_TAG_W+:ROB_TAG_W] == a2_rob_tag_q);
+  nas_own_match #(
+      .ENTRIES               (LQ_ENTRIES),
+      .IDX_W                 (LQ_IDX_W)
+  ) u_a2_own (
+      .entry_valid           (lq_valid),
+      .entry_thread          (lq_thread),
+      .entry_rob_tag         (lq_rob_tag),
+      .idx                   (a2_idx_q),
+      .thread                (a2_thread_q),
+      .rob_tag               (a2_rob_tag_q),
+      .match                 (a2_entry_match)
+  );
 
   assign a2_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
                              a2_thread_q, a2_rob_tag_q);

@@ -12,6 +12,7 @@ rtl/nas_lq_coh.v
 rtl/nas_lq_ordf.v
 rtl/nas_lq.v
 rtl/nas_ag_add.v
+rtl/nas_own_match.v
 rtl/nas_ldpipe.v
 rtl/nas_sq_hash.v
 rtl/nas_sq_search.v

@@ -5,6 +5,7 @@ rtl/nas_sq_search.v
 rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_ag_add.v
+rtl/nas_own_match.v
 rtl/nas_sq.v
 dv/sva/nas_sq_sva.sv
 dv/unit/sq/tb_nas_sq.sv
