@@ -65,9 +65,9 @@ VLT_WAIVERS   := rtl/lint.vlt
 SLANG_WAIVERS := rtl/lint_slang.f
 
 REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
-                 make g++ perl python3 awk grep sed timeout nproc tar
+                 verilator_coverage lcov make g++ perl python3 awk grep sed timeout nproc tar
 
-.PHONY: all lint test unit elab mutants clean check-tools versions test-runs
+.PHONY: all lint test unit elab coverage mutants clean check-tools versions test-runs
 
 all: lint test elab
 
@@ -251,6 +251,49 @@ $(VL_DIR)/%.verdict: $(VL_BIN)
 	$(call JUDGE_RUN,$(VL_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$((seed + 1)),$(VL_RUN_ERROR_RE),$(VL_RUN_END_RE))
 
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every line of the test list runs once more in a Verilator build with line and
+# branch coverage, pass or fail, because the test target judges the runs. The
+# RAM model under rtl/sim is excluded, since it stands in for the macro and is
+# not shipped. Runs marked known are not counted, because a failing run stops
+# before it writes its coverage file. Any other run that leaves none fails the
+# target.
+COV_DIR       := $(BUILD)/coverage
+COV_BIN       := $(COV_DIR)/obj/tb_cov
+COV_MIN       := 90
+LCOV          := lcov --rc branch_coverage=1 --quiet
+COV_BUILD     := $(subst --Mdir $(VL_DIR)/obj -o tb_sim,--Mdir $(COV_DIR)/obj -o tb_cov,$(VL_BUILD)) \
+                 --coverage-line --coverage-user
+
+.PHONY: coverage
+coverage: check-tools
+	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/runs
+	@echo '$(COV_BUILD)'
+	@if ! $(COV_BUILD) > $(COV_DIR)/build.log 2>&1; then \
+	  cat $(COV_DIR)/build.log; echo "coverage: the Verilator build failed"; exit 1; fi
+	@grep -Ev '^[[:space:]]*(#|$$)' $(TEST_LIST) | awk '$$3 != "known" { print $$1, $$2 }' > $(COV_DIR)/runs.txt
+	@grep -Ev '^[[:space:]]*(#|$$)' $(TEST_LIST) | awk '$$3 == "known" { print "coverage: not counted, known issue:", $$1, "seed", $$2 }'
+	@while read -r name seed; do \
+	  echo "timeout -k 10 $(RUN_TIMEOUT) $(COV_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$((seed + 1)) +verilator+coverage+file+$(COV_DIR)/runs/$$name.$$seed.dat > $(COV_DIR)/runs/$$name.$$seed.log 2>&1 < /dev/null"; \
+	done < $(COV_DIR)/runs.txt > $(COV_DIR)/commands.sh
+	@xargs -P $(NPROC) -I CMD bash -c 'CMD || true' < $(COV_DIR)/commands.sh
+	@missing=0; while read -r name seed; do \
+	  [ -s $(COV_DIR)/runs/$$name.$$seed.dat ] || { echo "coverage: $$name seed $$seed left no coverage file"; missing=1; }; \
+	done < $(COV_DIR)/runs.txt; [ $$missing -eq 0 ]
+	@verilator_coverage --write-info $(COV_DIR)/all.info $(COV_DIR)/runs/*.dat
+	@$(LCOV) --extract $(COV_DIR)/all.info '*rtl/*' -o $(COV_DIR)/rtl_all.info
+	@$(LCOV) --remove $(COV_DIR)/rtl_all.info '*rtl/sim/*' -o $(COV_DIR)/rtl.info
+	@lcov --rc branch_coverage=1 --summary $(COV_DIR)/rtl.info > $(COV_DIR)/summary.txt 2>&1
+	@awk -v min=$(COV_MIN) ' \
+	  /^ *lines\.*:/    { sub(/%/, "", $$2); lines = $$2; seen++ } \
+	  /^ *branches\.*:/ { sub(/%/, "", $$2); branches = $$2; seen++ } \
+	  END { if (seen != 2) { print "coverage: summary not parsed"; exit 1 } \
+	        ok = (lines + 0 >= min && branches + 0 >= min); \
+	        printf "coverage: RTL lines %s %%, branches %s %% (target %s %% each)\n", lines, branches, min; \
+	        exit !ok }' $(COV_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -68,14 +68,17 @@ illegal-instruction trap, as `doc/interface.rst` Section 7 states.
 The test command, run by `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the RTL and testbench file
 lists. `make test` runs the unit smoke tests in the simulator and every line of
 `dv/tests.txt` in the simulator and in Verilator, with the bound checkers on.
 `make elab` is the elaboration check of the whole design for latches,
-combinational loops and undriven or multiply driven nets. `make mutants`
+combinational loops and undriven or multiply driven nets. `make coverage`
+runs the test list again in a Verilator build with line and branch coverage
+and fails below 90 % of the RTL's lines or branches (the predictor RAM model
+is excluded, and runs of known issues are not counted). `make mutants`
 applies each of the 30 drawn faults of `dv/mutants/mutants.tsv` (deliberate
 test bugs, applied to a copy) and runs its unit's test, and fails on a
 survivor. `make synth` and `make model` run outside CI. The tools that run each step
