@@ -19,6 +19,7 @@ rtl/nas_sq_search.v
 rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_sq_filter.v
+rtl/nas_sq_operand.v
 rtl/nas_sq.v
 rtl/nas_amo.v
 rtl/nas_lsu.v

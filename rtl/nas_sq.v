@@ -77,6 +77,7 @@ module nas_sq (
     sq_free,
     sq_free_thread,
     sq_free_idx,
+    sq_flush_busy,
     sq_cmpl_valid,
     sq_cmpl_thread,
     sq_cmpl_rob_tag,
@@ -86,11 +87,6 @@ module nas_sq (
 
 `include "nas_params.vh"
 `include "nas_defs.vh"
-
-  // ---------------------------------------------------------------------------
-  // Local sizes
-  // ---------------------------------------------------------------------------
-  localparam FLUSH_DEC_W = 3;
 
   // ===========================================================================
   // Ports
@@ -192,6 +188,9 @@ module nas_sq (
   output wire [TID_W-1:0]                    sq_free_thread;
   output wire [SQ_IDX_W-1:0]                 sq_free_idx;
 
+  // dispatch hold after a flush
+  output wire [NAS_THREADS-1:0]              sq_flush_busy;
+
   // completion
   output wire                                sq_cmpl_valid;
   output wire [TID_W-1:0]                    sq_cmpl_thread;
@@ -230,14 +229,17 @@ module nas_sq (
   // ===========================================================================
   // Flush kill
   // ===========================================================================
-  // op of the flushed thread at or after the registered flush tag
+  // op of the flushed thread at or after the flush tag
   function automatic flush_hit;
+    input                 flush_f1;
+    input [TID_W-1:0]     flush_thread_f1;
+    input [ROB_TAG_W-1:0] flush_rob_tag_f1;
     input [TID_W-1:0]     thread;
     input [ROB_TAG_W-1:0] rob_tag;
     reg   [ROB_TAG_W-1:0] diff;
     begin
-      diff      = rob_tag - alloc_flush_rob_tag_f1;
-      flush_hit = alloc_flush_f1 && (thread == alloc_flush_thread_f1) && !diff[ROB_TAG_W-1];
+      diff      = rob_tag - flush_rob_tag_f1;
+      flush_hit = flush_f1 && (thread == flush_thread_f1) && !diff[ROB_TAG_W-1];
     end
   endfunction
 
@@ -245,313 +247,63 @@ module nas_sq (
   generate
     for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_kill
       assign sq_flush_kill[e] = entry_valid[e] & ~entry_committed[e] &
-          flush_hit(entry_thread[e*TID_W+:TID_W], entry_rob_tag[e*ROB_TAG_W+:ROB_TAG_W]);
+          flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                    entry_thread[e*TID_W+:TID_W], entry_rob_tag[e*ROB_TAG_W+:ROB_TAG_W]);
     end
   endgenerate
 
   // ===========================================================================
-  // Store-address pipe
+  // Store-address pipe and store data port
   // ===========================================================================
-  // a0 checks the operands against their entry and registers them, a1 adds
-  // base and immediate and checks the range, a2 checks alignment, writes the
-  // entry and registers the resolution search, which goes out in a3.
+  wire                     addr_wr_a2;
+  wire [SQ_IDX_W-1:0]      addr_wr_idx_a2;
+  wire [WORD_ADDR_W-1:0]   addr_word_a2;
+  wire [FILTER_IDX_W-1:0]  addr_bucket_a2;
+  wire [MASK_W-1:0]        addr_mask_a2;
+  wire                     addr_trap_a2;
+  wire [CAUSE_W-1:0]       addr_cause_a2;
+  wire                     data_wr_s2;
+  wire [SQ_IDX_W-1:0]      data_wr_idx_s2;
+  wire [DATA_W-1:0]        data_lanes_s2;
 
-  // An operand is checked against its entry on arrival, and again in a2. A
-  // late operand of a flushed store may arrive just before its entry is given
-  // to a new store with the same ROB tag, which the a2 check alone would take.
-  wire [SQ_ENTRIES-1:0]    a0_dec;
-  reg                      a0_entry_valid;
-  reg  [TID_W-1:0]         a0_entry_thread;
-  reg  [ROB_TAG_W-1:0]     a0_entry_rob_tag;
-
-  always @(*) begin : p_a0_read
-    integer i;
-    a0_entry_valid   = 1'b0;
-    a0_entry_thread  = {TID_W{1'b0}};
-    a0_entry_rob_tag = {ROB_TAG_W{1'b0}};
-    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
-      a0_entry_valid   = a0_entry_valid | (a0_dec[i] & entry_valid[i]);
-      a0_entry_thread  = a0_entry_thread | ({TID_W{a0_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
-      a0_entry_rob_tag = a0_entry_rob_tag |
-          ({ROB_TAG_W{a0_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
-    end
-  end
-
-  wire                     a0_killed = flush_hit(stop_thread, stop_rob_tag);
-  wire                     a0_take = stop_valid & a0_entry_valid &
-      (a0_entry_thread == stop_thread) & (a0_entry_rob_tag == stop_rob_tag) & ~a0_killed;
-
-  // a1 operand register
-  reg                      a1_valid_q;
-  reg  [SQ_IDX_W-1:0]      a1_idx_q;
-  reg  [TID_W-1:0]         a1_thread_q;
-  reg  [ROB_TAG_W-1:0]     a1_rob_tag_q;
-  reg  [VA_W-1:0]          a1_base_q;
-  reg  [IMM_W-1:0]         a1_imm_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid_q   <= 1'b0;
-      a1_idx_q     <= {SQ_IDX_W{1'b0}};
-      a1_thread_q  <= {TID_W{1'b0}};
-      a1_rob_tag_q <= {ROB_TAG_W{1'b0}};
-    end else begin
-      a1_valid_q <= a0_take;
-      if (a0_take) begin
-        a1_idx_q     <= stop_sq_idx;
-        a1_thread_q  <= stop_thread;
-        a1_rob_tag_q <= stop_rob_tag;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a0_take) begin
-      a1_base_q <= stop_base;
-      a1_imm_q  <= stop_imm;
-    end
-  end
-
-  // a1 address add
-  wire                     a1_killed = flush_hit(a1_thread_q, a1_rob_tag_q);
-  wire                     a1_pass = a1_valid_q & ~a1_killed;
-  wire [PA_W-1:0]          a1_addr;
-  wire                     a1_fault;
-
-  nas_ag_add u_ag_add (
-      .base (a1_base_q),
-      .imm  (a1_imm_q),
-      .addr (a1_addr),
-      .fault(a1_fault)
+  nas_sq_operand u_operand (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .entry_valid           (entry_valid),
+      .entry_thread          (entry_thread),
+      .entry_rob_tag         (entry_rob_tag),
+      .entry_tag             (entry_tag),
+      .entry_size            (entry_size),
+      .alloc_flush_f1        (alloc_flush_f1),
+      .alloc_flush_thread_f1 (alloc_flush_thread_f1),
+      .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .stop_valid            (stop_valid),
+      .stop_sq_idx           (stop_sq_idx),
+      .stop_thread           (stop_thread),
+      .stop_rob_tag          (stop_rob_tag),
+      .stop_base             (stop_base),
+      .stop_imm              (stop_imm),
+      .stdata_valid          (stdata_valid),
+      .stdata_sq_idx         (stdata_sq_idx),
+      .stdata_thread         (stdata_thread),
+      .stdata_rob_tag        (stdata_rob_tag),
+      .stdata_data           (stdata_data),
+      .addr_wr_a2            (addr_wr_a2),
+      .addr_wr_idx_a2        (addr_wr_idx_a2),
+      .addr_word_a2          (addr_word_a2),
+      .addr_bucket_a2        (addr_bucket_a2),
+      .addr_mask_a2          (addr_mask_a2),
+      .addr_trap_a2          (addr_trap_a2),
+      .addr_cause_a2         (addr_cause_a2),
+      .data_wr_s2            (data_wr_s2),
+      .data_wr_idx_s2        (data_wr_idx_s2),
+      .data_lanes_s2         (data_lanes_s2),
+      .sq_rsearch_valid      (sq_rsearch_valid),
+      .sq_rsearch_thread     (sq_rsearch_thread),
+      .sq_rsearch_tag        (sq_rsearch_tag),
+      .sq_rsearch_addr       (sq_rsearch_addr),
+      .sq_rsearch_mask       (sq_rsearch_mask)
   );
-
-  // a2 register
-  reg                      a2_valid_q;
-  reg  [SQ_IDX_W-1:0]      a2_idx_q;
-  reg  [TID_W-1:0]         a2_thread_q;
-  reg  [ROB_TAG_W-1:0]     a2_rob_tag_q;
-  reg  [PA_W-1:0]          a2_addr_q;
-  reg                      a2_fault_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a2_valid_q   <= 1'b0;
-      a2_idx_q     <= {SQ_IDX_W{1'b0}};
-      a2_thread_q  <= {TID_W{1'b0}};
-      a2_rob_tag_q <= {ROB_TAG_W{1'b0}};
-    end else begin
-      a2_valid_q <= a1_pass;
-      if (a1_pass) begin
-        a2_idx_q     <= a1_idx_q;
-        a2_thread_q  <= a1_thread_q;
-        a2_rob_tag_q <= a1_rob_tag_q;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a1_pass) begin
-      a2_addr_q  <= a1_addr;
-      a2_fault_q <= a1_fault;
-    end
-  end
-
-  // a2 entry read
-  wire [SQ_ENTRIES-1:0]    a2_dec;
-  reg                      a2_entry_valid;
-  reg  [TID_W-1:0]         a2_entry_thread;
-  reg  [ROB_TAG_W-1:0]     a2_entry_rob_tag;
-  reg  [TAG_W-1:0]         a2_entry_tag;
-  reg  [SIZE_W-1:0]        a2_entry_size;
-
-  always @(*) begin : p_a2_read
-    integer i;
-    a2_entry_valid   = 1'b0;
-    a2_entry_thread  = {TID_W{1'b0}};
-    a2_entry_rob_tag = {ROB_TAG_W{1'b0}};
-    a2_entry_tag     = {TAG_W{1'b0}};
-    a2_entry_size    = {SIZE_W{1'b0}};
-    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
-      a2_entry_valid   = a2_entry_valid | (a2_dec[i] & entry_valid[i]);
-      a2_entry_thread  = a2_entry_thread | ({TID_W{a2_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
-      a2_entry_rob_tag = a2_entry_rob_tag |
-          ({ROB_TAG_W{a2_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
-      a2_entry_tag     = a2_entry_tag | ({TAG_W{a2_dec[i]}} & entry_tag[i*TAG_W+:TAG_W]);
-      a2_entry_size    = a2_entry_size | ({SIZE_W{a2_dec[i]}} & entry_size[i*SIZE_W+:SIZE_W]);
-    end
-  end
-
-  // a2 checks
-  wire                     a2_killed = flush_hit(a2_thread_q, a2_rob_tag_q);
-  wire                     a2_match = a2_valid_q & a2_entry_valid &
-      (a2_entry_thread == a2_thread_q) & (a2_entry_rob_tag == a2_rob_tag_q) & ~a2_killed;
-
-  wire [WORD_OFS_W-1:0]    a2_offset = a2_addr_q[WORD_OFS_W-1:0];
-  wire [WORD_ADDR_W-1:0]   a2_word_addr = a2_addr_q[PA_W-1:WORD_OFS_W];
-  reg                      a2_misaligned;
-  reg  [MASK_W-1:0]        a2_size_mask;
-  wire [FILTER_IDX_W-1:0]  a2_bucket;
-
-  always @(*) begin
-    case (a2_entry_size)
-      SIZE_BYTE: begin
-        a2_misaligned = 1'b0;
-        a2_size_mask  = {{(MASK_W - 1) {1'b0}}, 1'b1};
-      end
-      SIZE_HALF: begin
-        a2_misaligned = a2_offset[0];
-        a2_size_mask  = {{(MASK_W - 2) {1'b0}}, 2'b11};
-      end
-      SIZE_WORD: begin
-        a2_misaligned = |a2_offset[1:0];
-        a2_size_mask  = {{(MASK_W - 4) {1'b0}}, 4'hf};
-      end
-      default: begin
-        a2_misaligned = |a2_offset;
-        a2_size_mask  = {MASK_W{1'b1}};
-      end
-    endcase
-  end
-
-  // A trapped store keeps an empty byte mask, so no load forwards from it or
-  // waits for it, and no search is made for it.
-  wire                     a2_trap  = a2_misaligned | a2_fault_q;
-  wire [CAUSE_W-1:0]       a2_cause = a2_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_FAULT;
-  wire [MASK_W-1:0]        a2_mask  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
-
-  nas_sq_hash u_addr_hash (
-      .word_addr(a2_word_addr),
-      .bucket   (a2_bucket)
-  );
-
-  // resolution search register
-  reg                      rsearch_valid_q;
-  reg  [TID_W-1:0]         rsearch_thread_q;
-  reg  [TAG_W-1:0]         rsearch_tag_q;
-  reg  [ROB_TAG_W-1:0]     rsearch_rob_tag_q;
-  reg  [WORD_ADDR_W-1:0]   rsearch_addr_q;
-  reg  [MASK_W-1:0]        rsearch_mask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsearch_valid_q   <= 1'b0;
-      rsearch_thread_q  <= {TID_W{1'b0}};
-      rsearch_tag_q     <= {TAG_W{1'b0}};
-      rsearch_rob_tag_q <= {ROB_TAG_W{1'b0}};
-      rsearch_mask_q    <= {MASK_W{1'b0}};
-    end else begin
-      rsearch_valid_q   <= a2_match & ~a2_trap;
-      rsearch_thread_q  <= a2_thread_q;
-      rsearch_tag_q     <= a2_entry_tag;
-      rsearch_rob_tag_q <= a2_rob_tag_q;
-      rsearch_mask_q    <= a2_mask;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a2_match) begin
-      rsearch_addr_q <= a2_word_addr;
-    end
-  end
-
-  wire                     rsearch_killed = flush_hit(rsearch_thread_q, rsearch_rob_tag_q);
-
-  assign sq_rsearch_valid  = rsearch_valid_q & ~rsearch_killed;
-  assign sq_rsearch_thread = rsearch_thread_q;
-  assign sq_rsearch_tag    = rsearch_tag_q;
-  assign sq_rsearch_addr   = rsearch_addr_q;
-  assign sq_rsearch_mask   = rsearch_mask_q;
-
-  // ===========================================================================
-  // Store data port
-  // ===========================================================================
-  // s1 checks the transfer against its entry, as a0 does, and registers it.
-  // s2 checks it again and writes the data replicated to every lane position
-  // of its size, so the lanes of any aligned address hold it without a shift.
-  wire [SQ_ENTRIES-1:0]    s1_dec;
-  reg                      s1_entry_valid;
-  reg  [TID_W-1:0]         s1_entry_thread;
-  reg  [ROB_TAG_W-1:0]     s1_entry_rob_tag;
-
-  always @(*) begin : p_s1_read
-    integer i;
-    s1_entry_valid   = 1'b0;
-    s1_entry_thread  = {TID_W{1'b0}};
-    s1_entry_rob_tag = {ROB_TAG_W{1'b0}};
-    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
-      s1_entry_valid   = s1_entry_valid | (s1_dec[i] & entry_valid[i]);
-      s1_entry_thread  = s1_entry_thread | ({TID_W{s1_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
-      s1_entry_rob_tag = s1_entry_rob_tag |
-          ({ROB_TAG_W{s1_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
-    end
-  end
-
-  wire                     s1_killed = flush_hit(stdata_thread, stdata_rob_tag);
-  wire                     s1_take = stdata_valid & s1_entry_valid &
-      (s1_entry_thread == stdata_thread) & (s1_entry_rob_tag == stdata_rob_tag) & ~s1_killed;
-
-  reg                      s2_valid_q;
-  reg  [SQ_IDX_W-1:0]      s2_idx_q;
-  reg  [TID_W-1:0]         s2_thread_q;
-  reg  [ROB_TAG_W-1:0]     s2_rob_tag_q;
-  reg  [DATA_W-1:0]        s2_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q   <= 1'b0;
-      s2_idx_q     <= {SQ_IDX_W{1'b0}};
-      s2_thread_q  <= {TID_W{1'b0}};
-      s2_rob_tag_q <= {ROB_TAG_W{1'b0}};
-    end else begin
-      s2_valid_q <= s1_take;
-      if (s1_take) begin
-        s2_idx_q     <= stdata_sq_idx;
-        s2_thread_q  <= stdata_thread;
-        s2_rob_tag_q <= stdata_rob_tag;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_take) begin
-      s2_data_q <= stdata_data;
-    end
-  end
-
-  wire [SQ_ENTRIES-1:0]    s2_dec;
-  reg                      s2_entry_valid;
-  reg  [TID_W-1:0]         s2_entry_thread;
-  reg  [ROB_TAG_W-1:0]     s2_entry_rob_tag;
-  reg  [SIZE_W-1:0]        s2_entry_size;
-
-  always @(*) begin : p_s2_read
-    integer i;
-    s2_entry_valid   = 1'b0;
-    s2_entry_thread  = {TID_W{1'b0}};
-    s2_entry_rob_tag = {ROB_TAG_W{1'b0}};
-    s2_entry_size    = {SIZE_W{1'b0}};
-    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
-      s2_entry_valid   = s2_entry_valid | (s2_dec[i] & entry_valid[i]);
-      s2_entry_thread  = s2_entry_thread | ({TID_W{s2_dec[i]}} & entry_thread[i*TID_W+:TID_W]);
-      s2_entry_rob_tag = s2_entry_rob_tag |
-          ({ROB_TAG_W{s2_dec[i]}} & entry_rob_tag[i*ROB_TAG_W+:ROB_TAG_W]);
-      s2_entry_size    = s2_entry_size | ({SIZE_W{s2_dec[i]}} & entry_size[i*SIZE_W+:SIZE_W]);
-    end
-  end
-
-  wire                     s2_killed = flush_hit(s2_thread_q, s2_rob_tag_q);
-  wire                     s2_match = s2_valid_q & s2_entry_valid &
-      (s2_entry_thread == s2_thread_q) & (s2_entry_rob_tag == s2_rob_tag_q) & ~s2_killed;
-  reg  [DATA_W-1:0]        s2_lanes;
-
-  always @(*) begin
-    case (s2_entry_size)
-      SIZE_BYTE: s2_lanes = {(DATA_W / 8) {s2_data_q[7:0]}};
-      SIZE_HALF: s2_lanes = {(DATA_W / 16) {s2_data_q[15:0]}};
-      SIZE_WORD: s2_lanes = {(DATA_W / 32) {s2_data_q[31:0]}};
-      default:   s2_lanes = s2_data_q;
-    endcase
-  end
 
   // ===========================================================================
   // Entries
@@ -603,13 +355,8 @@ module nas_sq (
         end
       end
 
-      assign a0_dec[e] = (stop_sq_idx == ENTRY_IDX);
-      assign a2_dec[e] = (a2_idx_q == ENTRY_IDX);
-      assign s1_dec[e] = (stdata_sq_idx == ENTRY_IDX);
-      assign s2_dec[e] = (s2_idx_q == ENTRY_IDX);
-
-      wire addr_wr   = a2_match & a2_dec[e];
-      wire data_wr   = s2_match & s2_dec[e];
+      wire addr_wr   = addr_wr_a2 & (addr_wr_idx_a2 == ENTRY_IDX);
+      wire data_wr   = data_wr_s2 & (data_wr_idx_s2 == ENTRY_IDX);
       wire commit_wr = alloc_sq_commit & (alloc_sq_commit_idx == ENTRY_IDX);
       wire free_wr   = sq_free & (sq_free_idx == ENTRY_IDX);
 
@@ -650,11 +397,11 @@ module nas_sq (
             valid_q <= 1'b0;
           end
           if (addr_wr) begin
-            bucket_q  <= a2_bucket;
-            mask_q    <= a2_mask;
-            addr_ok_q <= ~a2_trap;
-            trap_q    <= a2_trap;
-            cause_q   <= a2_trap ? a2_cause : {CAUSE_W{1'b0}};
+            bucket_q  <= addr_bucket_a2;
+            mask_q    <= addr_mask_a2;
+            addr_ok_q <= ~addr_trap_a2;
+            trap_q    <= addr_trap_a2;
+            cause_q   <= addr_cause_a2;
           end
           if (data_wr) begin
             data_ok_q <= 1'b1;
@@ -676,10 +423,10 @@ module nas_sq (
 
       always @(posedge clk) begin
         if (addr_wr) begin
-          addr_q <= a2_word_addr;
+          addr_q <= addr_word_a2;
         end
         if (data_wr) begin
-          data_q <= s2_lanes;
+          data_q <= data_lanes_s2;
         end
       end
 
@@ -710,6 +457,14 @@ module nas_sq (
   assign sq_tag       = entry_tag;
   assign sq_rob_tag   = entry_rob_tag;
   assign sq_completed = entry_valid & (entry_trap | entry_resolved);
+
+  // ===========================================================================
+  // Dispatch hold
+  // ===========================================================================
+  // The filter and window take out a flush in the cycle after f1, before a
+  // store dispatched after the flush can reach its pre-commit search, so
+  // dispatch is never held here.
+  assign sq_flush_busy = {NAS_THREADS{1'b0}};
 
   // ===========================================================================
   // Forwarding read ports
@@ -772,7 +527,9 @@ module nas_sq (
   wire                                  filt_inc_valid;
   wire [TID_W-1:0]                      filt_inc_thread;
   wire [FILTER_IDX_W-1:0]               filt_inc_bucket;
-  wire [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  wire                                  filt_dec_valid;
+  wire [TID_W-1:0]                      filt_dec_thread;
+  wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   wire [FILTER_IDX_W-1:0]               free_bucket;
 
   nas_sq_search u_search (
@@ -808,7 +565,9 @@ module nas_sq (
       .filt_inc_valid        (filt_inc_valid),
       .filt_inc_thread       (filt_inc_thread),
       .filt_inc_bucket       (filt_inc_bucket),
-      .filt_flush_dec        (filt_flush_dec)
+      .filt_dec_valid        (filt_dec_valid),
+      .filt_dec_thread       (filt_dec_thread),
+      .filt_dec_count        (filt_dec_count)
   );
 
   nas_sq_cmpl u_cmpl (
@@ -872,9 +631,9 @@ module nas_sq (
       .filt_ack_valid       (sq_free),
       .filt_ack_thread      (sq_free_thread),
       .filt_ack_bucket      (free_bucket),
-      .alloc_flush_f1       (alloc_flush_f1),
-      .alloc_flush_thread_f1(alloc_flush_thread_f1),
-      .filt_flush_dec       (filt_flush_dec),
+      .filt_dec_valid       (filt_dec_valid),
+      .filt_dec_thread      (filt_dec_thread),
+      .filt_dec_count       (filt_dec_count),
       .ldp_filt_rd_c1       (ldp_filt_rd_c1),
       .ldp_filt_thread_c1   (ldp_filt_thread_c1),
       .ldp_filt_addr_c1     (ldp_filt_addr_c1),

@@ -94,8 +94,13 @@ module nas_sq_drain (
 
   reg                      last_grant_q;
 
-  wire                     accept = offer_valid_q & amo_dr_ready;
-  wire                     offer_load = ~offer_valid_q | amo_dr_ready;
+  // An offer left from before a rewind of its thread is withdrawn, so that a
+  // thread waiting for its fill does not keep the port from the other one.
+  wire [NAS_THREADS-1:0]   epoch;
+  wire                     offer_stale = offer_valid_q & (offer_epoch_q != epoch[offer_thread_q]);
+  wire                     offer_live = offer_valid_q & ~offer_stale;
+  wire                     accept = offer_live & amo_dr_ready;
+  wire                     offer_load = ~offer_live | amo_dr_ready;
 
   // ===========================================================================
   // Offer payload
@@ -124,7 +129,7 @@ module nas_sq_drain (
     end
   end
 
-  assign sq_dr_valid  = offer_valid_q;
+  assign sq_dr_valid  = offer_live;
   assign sq_dr_thread = offer_thread_q;
   assign sq_dr_kind   = DRAIN_STORE;
   assign sq_dr_addr   = {offer_addr, {WORD_OFS_W{1'b0}}};
@@ -136,7 +141,6 @@ module nas_sq_drain (
   // ===========================================================================
   // A response to a drain sent before the thread's last rewind carries the
   // old epoch and is ignored. The L1 retries such drains.
-  wire [NAS_THREADS-1:0]   epoch;
   wire                     resp_live = amo_dr_resp_valid & flight2_valid_q &
       (flight2_epoch_q == epoch[flight2_thread_q]);
   wire                     resp_ack  = resp_live & (amo_dr_resp_status == DR_RESP_ACK);
@@ -182,7 +186,9 @@ module nas_sq_drain (
         end
       end
 
-      assign eligible[thread] = (|match) & ~wait_fill_q;
+      // A thread is not picked in the cycle of its own rewind, whose pick
+      // would carry the old epoch.
+      assign eligible[thread] = (|match) & ~wait_fill_q & ~refuse_here;
       assign candidate[thread*SQ_ENTRIES+:SQ_ENTRIES] = match;
       assign epoch[thread] = epoch_q;
 

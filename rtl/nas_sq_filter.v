@@ -11,9 +11,9 @@ module nas_sq_filter (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
-    alloc_flush_f1,
-    alloc_flush_thread_f1,
-    filt_flush_dec,
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count,
     ldp_filt_rd_c1,
     ldp_filt_thread_c1,
     ldp_filt_addr_c1,
@@ -26,36 +26,35 @@ module nas_sq_filter (
   // ---------------------------------------------------------------------------
   // Local sizes
   // ---------------------------------------------------------------------------
-  localparam FLUSH_DEC_W = 3;
-  localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
+  localparam COUNTERS      = NAS_THREADS * FILTER_BUCKETS;
   localparam COUNTER_SEL_W = TID_W + FILTER_IDX_W;
 
   // ===========================================================================
   // Ports
   // ===========================================================================
-  input  wire                                  clk;
-  input  wire                                  rst_n;
+  input  wire                                   clk;
+  input  wire                                   rst_n;
 
   // increment at pre-commit search
-  input  wire                                  filt_inc_valid;
-  input  wire [TID_W-1:0]                      filt_inc_thread;
-  input  wire [FILTER_IDX_W-1:0]               filt_inc_bucket;
+  input  wire                                   filt_inc_valid;
+  input  wire [TID_W-1:0]                       filt_inc_thread;
+  input  wire [FILTER_IDX_W-1:0]                filt_inc_bucket;
 
   // decrement at drain ack
-  input  wire                                  filt_ack_valid;
-  input  wire [TID_W-1:0]                      filt_ack_thread;
-  input  wire [FILTER_IDX_W-1:0]               filt_ack_bucket;
+  input  wire                                   filt_ack_valid;
+  input  wire [TID_W-1:0]                       filt_ack_thread;
+  input  wire [FILTER_IDX_W-1:0]                filt_ack_bucket;
 
   // decrements of flushed searched stores
-  input  wire                                  alloc_flush_f1;
-  input  wire [TID_W-1:0]                      alloc_flush_thread_f1;
-  input  wire [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  input  wire                                   filt_dec_valid;
+  input  wire [TID_W-1:0]                       filt_dec_thread;
+  input  wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
 
   // read ports
-  input  wire [LD_PIPES-1:0]                   ldp_filt_rd_c1;
-  input  wire [LD_PIPES*TID_W-1:0]             ldp_filt_thread_c1;
-  input  wire [LD_PIPES*WORD_ADDR_W-1:0]       ldp_filt_addr_c1;
-  output wire [LD_PIPES*FILTER_CNT_W-1:0]      sq_filt_cnt_c2;
+  input  wire [LD_PIPES-1:0]                    ldp_filt_rd_c1;
+  input  wire [LD_PIPES*TID_W-1:0]              ldp_filt_thread_c1;
+  input  wire [LD_PIPES*WORD_ADDR_W-1:0]        ldp_filt_addr_c1;
+  output wire [LD_PIPES*FILTER_CNT_W-1:0]       sq_filt_cnt_c2;
 
   // ===========================================================================
   // Counters
@@ -74,22 +73,22 @@ module nas_sq_filter (
         reg  [FILTER_CNT_W-1:0] count_q;
         wire                    plus;
         wire                    minus_ack;
-        wire [FLUSH_DEC_W-1:0]  minus_flush;
+        wire [FILTER_DEC_W-1:0] minus_flush;
         wire [FILTER_CNT_W-1:0] minus_total;
 
         assign plus = filt_inc_valid & (filt_inc_thread == THREAD_ID) &
             (filt_inc_bucket == BUCKET_ID);
         assign minus_ack = filt_ack_valid & (filt_ack_thread == THREAD_ID) &
             (filt_ack_bucket == BUCKET_ID);
-        assign minus_flush = (alloc_flush_f1 && (alloc_flush_thread_f1 == THREAD_ID)) ?
-            filt_flush_dec[bkt*FLUSH_DEC_W+:FLUSH_DEC_W] : {FLUSH_DEC_W{1'b0}};
-        assign minus_total = {{(FILTER_CNT_W - FLUSH_DEC_W) {1'b0}}, minus_flush} +
+        assign minus_flush = (filt_dec_valid && (filt_dec_thread == THREAD_ID)) ?
+            filt_dec_count[bkt*FILTER_DEC_W+:FILTER_DEC_W] : {FILTER_DEC_W{1'b0}};
+        assign minus_total = {{(FILTER_CNT_W - FILTER_DEC_W) {1'b0}}, minus_flush} +
             {{(FILTER_CNT_W - 1) {1'b0}}, minus_ack};
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             count_q <= {FILTER_CNT_W{1'b0}};
-          end else if (plus || minus_ack || (minus_flush != {FLUSH_DEC_W{1'b0}})) begin
+          end else if (plus || minus_ack || (minus_flush != {FILTER_DEC_W{1'b0}})) begin
             count_q <= count_q + {{(FILTER_CNT_W - 1) {1'b0}}, plus} - minus_total;
           end
         end

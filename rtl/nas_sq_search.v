@@ -35,7 +35,9 @@ module nas_sq_search (
     filt_inc_valid,
     filt_inc_thread,
     filt_inc_bucket,
-    filt_flush_dec
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count
 );
 
 `include "nas_params.vh"
@@ -45,9 +47,9 @@ module nas_sq_search (
   // Local sizes
   // ---------------------------------------------------------------------------
   // The window holds the searched, uncommitted stores of a thread, one slot
-  // per store tag modulo SEARCH_AHEAD.
-  localparam SLOT_IDX_W  = 2;
-  localparam FLUSH_DEC_W = 3;
+  // per store tag modulo SLOTS, the power of two at or above SEARCH_AHEAD.
+  localparam SLOTS      = 16;
+  localparam SLOT_IDX_W = 4;
 
   // A flush that removes a searched store whose report is still due holds the
   // thread's next search for this many cycles, so that a late report of the
@@ -58,53 +60,55 @@ module nas_sq_search (
   // ===========================================================================
   // Ports
   // ===========================================================================
-  input  wire                                  clk;
-  input  wire                                  rst_n;
+  input  wire                                   clk;
+  input  wire                                   rst_n;
 
   // entry state
-  input  wire [SQ_ENTRIES-1:0]                 entry_valid;
-  input  wire [SQ_ENTRIES*TID_W-1:0]           entry_thread;
-  input  wire [SQ_ENTRIES*TAG_W-1:0]           entry_tag;
-  input  wire [SQ_ENTRIES*ROB_TAG_W-1:0]       entry_rob_tag;
-  input  wire [SQ_ENTRIES*WORD_ADDR_W-1:0]     entry_addr;
-  input  wire [SQ_ENTRIES*MASK_W-1:0]          entry_mask;
-  input  wire [SQ_ENTRIES*FILTER_IDX_W-1:0]    entry_bucket;
-  input  wire [SQ_ENTRIES-1:0]                 entry_resolved;
-  input  wire [SQ_ENTRIES-1:0]                 entry_searched;
-  input  wire [SQ_ENTRIES-1:0]                 entry_done;
-  input  wire [SQ_ENTRIES-1:0]                 sq_flush_kill;
+  input  wire [SQ_ENTRIES-1:0]                  entry_valid;
+  input  wire [SQ_ENTRIES*TID_W-1:0]            entry_thread;
+  input  wire [SQ_ENTRIES*TAG_W-1:0]            entry_tag;
+  input  wire [SQ_ENTRIES*ROB_TAG_W-1:0]        entry_rob_tag;
+  input  wire [SQ_ENTRIES*WORD_ADDR_W-1:0]      entry_addr;
+  input  wire [SQ_ENTRIES*MASK_W-1:0]           entry_mask;
+  input  wire [SQ_ENTRIES*FILTER_IDX_W-1:0]     entry_bucket;
+  input  wire [SQ_ENTRIES-1:0]                  entry_resolved;
+  input  wire [SQ_ENTRIES-1:0]                  entry_searched;
+  input  wire [SQ_ENTRIES-1:0]                  entry_done;
+  input  wire [SQ_ENTRIES-1:0]                  sq_flush_kill;
 
   // commit and flush
-  input  wire                                  commit_valid;
-  input  wire [TID_W-1:0]                      commit_thread;
-  input  wire                                  alloc_flush_f1;
-  input  wire [TID_W-1:0]                      alloc_flush_thread_f1;
-  input  wire [ROB_TAG_W-1:0]                  alloc_flush_rob_tag_f1;
+  input  wire                                   commit_valid;
+  input  wire [TID_W-1:0]                       commit_thread;
+  input  wire                                   alloc_flush_f1;
+  input  wire [TID_W-1:0]                       alloc_flush_thread_f1;
+  input  wire [ROB_TAG_W-1:0]                   alloc_flush_rob_tag_f1;
 
   // search reports
-  input  wire                                  lq_psearch_done;
-  input  wire [TID_W-1:0]                      lq_psearch_done_thread;
-  input  wire [TAG_W-1:0]                      lq_psearch_done_tag;
+  input  wire                                   lq_psearch_done;
+  input  wire [TID_W-1:0]                       lq_psearch_done_thread;
+  input  wire [TAG_W-1:0]                       lq_psearch_done_tag;
 
   // entry flag updates
-  output wire [SQ_ENTRIES-1:0]                 search_set;
-  output wire [SQ_ENTRIES-1:0]                 done_set;
+  output wire [SQ_ENTRIES-1:0]                  search_set;
+  output wire [SQ_ENTRIES-1:0]                  done_set;
 
   // pointers
-  output wire [NAS_THREADS*TAG_W-1:0]          sq_search_ptr;
+  output wire [NAS_THREADS*TAG_W-1:0]           sq_search_ptr;
 
   // pre-commit search
-  output wire                                  sq_psearch_valid;
-  output wire [TID_W-1:0]                      sq_psearch_thread;
-  output wire [TAG_W-1:0]                      sq_psearch_tag;
-  output wire [WORD_ADDR_W-1:0]                sq_psearch_addr;
-  output wire [MASK_W-1:0]                     sq_psearch_mask;
+  output wire                                   sq_psearch_valid;
+  output wire [TID_W-1:0]                       sq_psearch_thread;
+  output wire [TAG_W-1:0]                       sq_psearch_tag;
+  output wire [WORD_ADDR_W-1:0]                 sq_psearch_addr;
+  output wire [MASK_W-1:0]                      sq_psearch_mask;
 
   // filter updates
-  output wire                                  filt_inc_valid;
-  output wire [TID_W-1:0]                      filt_inc_thread;
-  output wire [FILTER_IDX_W-1:0]               filt_inc_bucket;
-  output wire [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  output wire                                   filt_inc_valid;
+  output wire [TID_W-1:0]                       filt_inc_thread;
+  output wire [FILTER_IDX_W-1:0]                filt_inc_bucket;
+  output wire                                   filt_dec_valid;
+  output wire [TID_W-1:0]                       filt_dec_thread;
+  output wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
 
   // ===========================================================================
   // Stage registers
@@ -155,13 +159,24 @@ module nas_sq_search (
   // ===========================================================================
   // Per-thread pointers, candidates and window
   // ===========================================================================
-  wire [NAS_THREADS-1:0]                 eligible;
-  wire [NAS_THREADS*SQ_ENTRIES-1:0]      candidate;
-  wire [NAS_THREADS-1:0]                 flush_pending_done;
-  wire [NAS_THREADS*FILTER_BUCKETS*FLUSH_DEC_W-1:0] thread_flush_dec;
-  wire                                   grant_valid;
-  wire [TID_W-1:0]                       grant_thread;
-  wire                                   flush_pending_any;
+  // A flush marks the window slots that it removes in f1, and f2 rolls the
+  // search pointer back and takes the counts of those stores out of the
+  // filter. The thread's new stores reach the window several cycles later.
+  wire [NAS_THREADS-1:0]                    eligible;
+  wire [NAS_THREADS*SQ_ENTRIES-1:0]         candidate;
+  wire [NAS_THREADS-1:0]                    flush_pending_done;
+  wire [NAS_THREADS*SLOTS-1:0]              thread_kill;
+  wire [NAS_THREADS*SLOTS-1:0]              thread_counted;
+  wire [NAS_THREADS*SLOTS*FILTER_IDX_W-1:0] thread_slot_bucket;
+  wire                                      grant_valid;
+  wire [TID_W-1:0]                          grant_thread;
+  wire                                      flush_pending_any;
+
+  // flush marks registered for f2
+  reg                                       dec_valid_q;
+  reg  [TID_W-1:0]                          dec_thread_q;
+  reg  [SLOTS-1:0]                          dec_kill_q;
+  reg  [SLOTS-1:0]                          dec_counted_q;
 
   assign flush_pending_any = |(sq_flush_kill & entry_searched & ~entry_done);
 
@@ -173,18 +188,18 @@ module nas_sq_search (
       reg  [TAG_W-1:0]                    search_ptr_q;
       reg  [TAG_W-1:0]                    commit_ptr_q;
       reg  [GUARD_W-1:0]                  guard_q;
-      reg  [SEARCH_AHEAD*FILTER_IDX_W-1:0] slot_bucket_q;
-      reg  [SEARCH_AHEAD*ROB_TAG_W-1:0]   slot_rob_tag_q;
+      reg  [SLOTS*FILTER_IDX_W-1:0]       slot_bucket_q;
+      reg  [SLOTS*ROB_TAG_W-1:0]          slot_rob_tag_q;
 
       wire [TAG_W-1:0]                    ahead;
       wire                                ahead_ok;
       wire                                flush_here;
+      wire                                dec_here;
       reg  [SQ_ENTRIES-1:0]               match;
       wire                                ready_here;
-      reg  [SEARCH_AHEAD-1:0]             slot_killed;
-      reg  [SEARCH_AHEAD-1:0]             slot_counted;
-      reg  [FLUSH_DEC_W-1:0]              rollback;
-      reg  [FILTER_BUCKETS*FLUSH_DEC_W-1:0] bucket_dec;
+      reg  [SLOTS-1:0]                    slot_killed;
+      reg  [SLOTS-1:0]                    slot_counted;
+      reg  [SLOT_IDX_W-1:0]               rollback;
 
       // candidate at the search pointer
       // A trapped store never resolves, so the pointer stays on it until the
@@ -201,43 +216,47 @@ module nas_sq_search (
       assign ahead      = search_ptr_q - commit_ptr_q;
       assign ahead_ok   = (ahead < SEARCH_AHEAD[TAG_W-1:0]);
       assign flush_here = alloc_flush_f1 & (alloc_flush_thread_f1 == THREAD_ID);
+      assign dec_here   = dec_valid_q & (dec_thread_q == THREAD_ID);
 
-      assign eligible[thread] = ready_here & ahead_ok & (guard_q == {GUARD_W{1'b0}}) & ~flush_here;
+      assign eligible[thread] = ready_here & ahead_ok & (guard_q == {GUARD_W{1'b0}}) &
+          ~flush_here & ~dec_here;
       assign candidate[thread*SQ_ENTRIES+:SQ_ENTRIES] = match;
 
       // window slots removed by the flush
+      // Slots already removed by a flush of the previous cycle are still
+      // inside the window until f2, so they are left out here.
       always @(*) begin : p_window
-        integer                 slot;
-        integer                 b;
+        integer                  slot;
         reg     [SLOT_IDX_W-1:0] offset;
-        reg     [ROB_TAG_W-1:0] rob_diff;
-        reg                     in_window;
-        reg                     is_p1;
-        rollback   = {FLUSH_DEC_W{1'b0}};
-        bucket_dec = {(FILTER_BUCKETS * FLUSH_DEC_W) {1'b0}};
-        for (slot = 0; slot < SEARCH_AHEAD; slot = slot + 1) begin
+        reg     [ROB_TAG_W-1:0]  rob_diff;
+        reg                      in_window;
+        reg                      is_p1;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
           offset    = slot[SLOT_IDX_W-1:0] - commit_ptr_q[SLOT_IDX_W-1:0];
-          in_window = ({{(TAG_W - SLOT_IDX_W) {1'b0}}, offset} < ahead);
+          in_window = ({{(TAG_W - SLOT_IDX_W) {1'b0}}, offset} < ahead) &
+              ~(dec_here & dec_kill_q[slot]);
           is_p1     = p1_valid_q & (p1_thread_q == THREAD_ID) &
               (p1_tag_q[SLOT_IDX_W-1:0] == slot[SLOT_IDX_W-1:0]);
           rob_diff  = slot_rob_tag_q[slot*ROB_TAG_W+:ROB_TAG_W] - alloc_flush_rob_tag_f1;
           slot_killed[slot]  = flush_here & in_window &
               (is_p1 ? p1_killed : ~rob_diff[ROB_TAG_W-1]);
           slot_counted[slot] = slot_killed[slot] & ~is_p1;
-          rollback = rollback + {{(FLUSH_DEC_W - 1) {1'b0}}, slot_killed[slot]};
-          for (b = 0; b < FILTER_BUCKETS; b = b + 1) begin
-            if (slot_counted[slot] &&
-                (slot_bucket_q[slot*FILTER_IDX_W+:FILTER_IDX_W] == b[FILTER_IDX_W-1:0])) begin
-              bucket_dec[b*FLUSH_DEC_W+:FLUSH_DEC_W] =
-                  bucket_dec[b*FLUSH_DEC_W+:FLUSH_DEC_W] + {{(FLUSH_DEC_W - 1) {1'b0}}, 1'b1};
-            end
-          end
         end
       end
 
-      assign thread_flush_dec[thread*FILTER_BUCKETS*FLUSH_DEC_W+:FILTER_BUCKETS*FLUSH_DEC_W] =
-          bucket_dec;
+      assign thread_kill[thread*SLOTS+:SLOTS]    = slot_killed;
+      assign thread_counted[thread*SLOTS+:SLOTS] = slot_counted;
+      assign thread_slot_bucket[thread*SLOTS*FILTER_IDX_W+:SLOTS*FILTER_IDX_W] = slot_bucket_q;
       assign flush_pending_done[thread] = flush_here & flush_pending_any;
+
+      // f2 rollback
+      always @(*) begin : p_rollback
+        integer slot;
+        rollback = {SLOT_IDX_W{1'b0}};
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          rollback = rollback + {{(SLOT_IDX_W - 1) {1'b0}}, dec_kill_q[slot]};
+        end
+      end
 
       // pointers
       always @(posedge clk or negedge rst_n) begin
@@ -246,8 +265,8 @@ module nas_sq_search (
           commit_ptr_q <= {TAG_W{1'b0}};
           guard_q      <= {GUARD_W{1'b0}};
         end else begin
-          if (flush_here) begin
-            search_ptr_q <= search_ptr_q - {{(TAG_W - FLUSH_DEC_W) {1'b0}}, rollback};
+          if (dec_here) begin
+            search_ptr_q <= search_ptr_q - {{(TAG_W - SLOT_IDX_W) {1'b0}}, rollback};
           end else if (grant_valid && (grant_thread == THREAD_ID)) begin
             search_ptr_q <= search_ptr_q + {{(TAG_W - 1) {1'b0}}, 1'b1};
           end
@@ -267,8 +286,8 @@ module nas_sq_search (
       // window slot fill at p1
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          slot_bucket_q  <= {(SEARCH_AHEAD * FILTER_IDX_W) {1'b0}};
-          slot_rob_tag_q <= {(SEARCH_AHEAD * ROB_TAG_W) {1'b0}};
+          slot_bucket_q  <= {(SLOTS * FILTER_IDX_W) {1'b0}};
+          slot_rob_tag_q <= {(SLOTS * ROB_TAG_W) {1'b0}};
         end else if (p1_keep && (p1_thread_q == THREAD_ID)) begin
           slot_bucket_q[p1_tag_q[SLOT_IDX_W-1:0]*FILTER_IDX_W+:FILTER_IDX_W] <= p1_bucket;
           slot_rob_tag_q[p1_tag_q[SLOT_IDX_W-1:0]*ROB_TAG_W+:ROB_TAG_W]      <= p1_rob_tag;
@@ -278,6 +297,23 @@ module nas_sq_search (
       assign sq_search_ptr[thread*TAG_W+:TAG_W] = search_ptr_q;
     end
   endgenerate
+
+  // ===========================================================================
+  // Flush marks
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q   <= 1'b0;
+      dec_thread_q  <= {TID_W{1'b0}};
+      dec_kill_q    <= {SLOTS{1'b0}};
+      dec_counted_q <= {SLOTS{1'b0}};
+    end else begin
+      dec_valid_q   <= alloc_flush_f1;
+      dec_thread_q  <= alloc_flush_thread_f1;
+      dec_kill_q    <= thread_kill[alloc_flush_thread_f1*SLOTS+:SLOTS];
+      dec_counted_q <= thread_counted[alloc_flush_thread_f1*SLOTS+:SLOTS];
+    end
+  end
 
   // ===========================================================================
   // p0 thread arbitration
@@ -350,11 +386,30 @@ module nas_sq_search (
   // ===========================================================================
   // The count of a store is added at p1. A store removed in p1 is never
   // counted, so its window slot is left out of the flush decrement.
+  wire [SLOTS*FILTER_IDX_W-1:0]          dec_bucket;
+  reg  [FILTER_BUCKETS*FILTER_DEC_W-1:0] bucket_dec;
+
+  assign dec_bucket = thread_slot_bucket[dec_thread_q*SLOTS*FILTER_IDX_W+:SLOTS*FILTER_IDX_W];
+
+  always @(*) begin : p_bucket_dec
+    integer b;
+    integer slot;
+    for (b = 0; b < FILTER_BUCKETS; b = b + 1) begin
+      bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] = {FILTER_DEC_W{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] = bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] +
+            {{(FILTER_DEC_W - 1) {1'b0}},
+             dec_counted_q[slot] & (dec_bucket[slot*FILTER_IDX_W+:FILTER_IDX_W] == b[FILTER_IDX_W-1:0])};
+      end
+    end
+  end
+
   assign filt_inc_valid  = p1_keep;
   assign filt_inc_thread = p1_thread_q;
   assign filt_inc_bucket = p1_bucket;
-  assign filt_flush_dec  =
-      thread_flush_dec[alloc_flush_thread_f1*FILTER_BUCKETS*FLUSH_DEC_W+:FILTER_BUCKETS*FLUSH_DEC_W];
+  assign filt_dec_valid  = dec_valid_q;
+  assign filt_dec_thread = dec_thread_q;
+  assign filt_dec_count  = bucket_dec;
 
   // ===========================================================================
   // Search reports

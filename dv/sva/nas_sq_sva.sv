@@ -16,6 +16,8 @@ module nas_sq_sva (
     stop_sq_idx,
     stop_thread,
     stop_rob_tag,
+    stop_base,
+    stop_imm,
     stdata_valid,
     stdata_sq_idx,
     stdata_thread,
@@ -27,6 +29,9 @@ module nas_sq_sva (
     amo_dr_ready,
     amo_dr_resp_valid,
     amo_dr_resp_status,
+    amo_dr_resp_mshr,
+    l1fill_valid,
+    l1fill_mshr,
     amo_sq_cmpl_ready,
     sq_valid,
     sq_thread,
@@ -56,6 +61,8 @@ module nas_sq_sva (
     sq_cmpl_rob_tag,
     sq_cmpl_trap,
     sq_cmpl_cause,
+    entry_size,
+    entry_bucket,
     entry_trap,
     entry_resolved,
     entry_searched,
@@ -67,23 +74,23 @@ module nas_sq_sva (
     filt_inc_valid,
     filt_inc_thread,
     filt_inc_bucket,
-    filt_flush_dec,
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count,
     free_bucket,
-    a1_valid_q,
-    a1_pass,
-    a1_base_q,
-    a1_imm_q,
-    a2_addr_q,
-    a2_fault_q,
-    a2_match,
-    a2_idx_q,
-    s2_valid_q
+    addr_wr_a2,
+    addr_wr_idx_a2,
+    addr_word_a2,
+    addr_mask_a2,
+    addr_trap_a2,
+    addr_cause_a2,
+    data_wr_s2,
+    data_wr_idx_s2
 );
 
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  localparam FLUSH_DEC_W = 3;
   localparam CNT_MAX     = (1 << FILTER_CNT_W) - 1;
 
   // ===========================================================================
@@ -102,6 +109,8 @@ module nas_sq_sva (
   input logic [SQ_IDX_W-1:0]                   stop_sq_idx;
   input logic [TID_W-1:0]                      stop_thread;
   input logic [ROB_TAG_W-1:0]                  stop_rob_tag;
+  input logic [VA_W-1:0]                       stop_base;
+  input logic [IMM_W-1:0]                      stop_imm;
   input logic                                  stdata_valid;
   input logic [SQ_IDX_W-1:0]                   stdata_sq_idx;
   input logic [TID_W-1:0]                      stdata_thread;
@@ -113,6 +122,9 @@ module nas_sq_sva (
   input logic                                  amo_dr_ready;
   input logic                                  amo_dr_resp_valid;
   input logic [L1_STATUS_W-1:0]                amo_dr_resp_status;
+  input logic [MSHR_W-1:0]                     amo_dr_resp_mshr;
+  input logic                                  l1fill_valid;
+  input logic [MSHR_W-1:0]                     l1fill_mshr;
   input logic                                  amo_sq_cmpl_ready;
   input logic [SQ_ENTRIES-1:0]                 sq_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           sq_thread;
@@ -142,6 +154,8 @@ module nas_sq_sva (
   input logic [ROB_TAG_W-1:0]                  sq_cmpl_rob_tag;
   input logic                                  sq_cmpl_trap;
   input logic [CAUSE_W-1:0]                    sq_cmpl_cause;
+  input logic [SQ_ENTRIES*SIZE_W-1:0]          entry_size;
+  input logic [SQ_ENTRIES*FILTER_IDX_W-1:0]    entry_bucket;
   input logic [SQ_ENTRIES-1:0]                 entry_trap;
   input logic [SQ_ENTRIES-1:0]                 entry_resolved;
   input logic [SQ_ENTRIES-1:0]                 entry_searched;
@@ -153,17 +167,18 @@ module nas_sq_sva (
   input logic                                  filt_inc_valid;
   input logic [TID_W-1:0]                      filt_inc_thread;
   input logic [FILTER_IDX_W-1:0]               filt_inc_bucket;
-  input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  input logic                                  filt_dec_valid;
+  input logic [TID_W-1:0]                      filt_dec_thread;
+  input logic [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   input logic [FILTER_IDX_W-1:0]               free_bucket;
-  input logic                                  a1_valid_q;
-  input logic                                  a1_pass;
-  input logic [VA_W-1:0]                       a1_base_q;
-  input logic [IMM_W-1:0]                      a1_imm_q;
-  input logic [PA_W-1:0]                       a2_addr_q;
-  input logic                                  a2_fault_q;
-  input logic                                  a2_match;
-  input logic [SQ_IDX_W-1:0]                   a2_idx_q;
-  input logic                                  s2_valid_q;
+  input logic                                  addr_wr_a2;
+  input logic [SQ_IDX_W-1:0]                   addr_wr_idx_a2;
+  input logic [WORD_ADDR_W-1:0]                addr_word_a2;
+  input logic [MASK_W-1:0]                     addr_mask_a2;
+  input logic                                  addr_trap_a2;
+  input logic [CAUSE_W-1:0]                    addr_cause_a2;
+  input logic                                  data_wr_s2;
+  input logic [SQ_IDX_W-1:0]                   data_wr_idx_s2;
 
   // ===========================================================================
   // Helpers
@@ -186,6 +201,12 @@ module nas_sq_sva (
     logic [SQ_ENTRIES*ROB_TAG_W-1:0] rob_tags;
     rob_tags = $sampled(sq_rob_tag);
     return rob_tags[int'(idx)*ROB_TAG_W+:ROB_TAG_W];
+  endfunction
+
+  function automatic logic [SIZE_W-1:0] size_of(input logic [SQ_IDX_W-1:0] idx);
+    logic [SQ_ENTRIES*SIZE_W-1:0] sizes;
+    sizes = $sampled(entry_size);
+    return sizes[int'(idx)*SIZE_W+:SIZE_W];
   endfunction
 
   function automatic logic younger_or_equal(input logic [ROB_TAG_W-1:0] a,
@@ -220,8 +241,8 @@ module nas_sq_sva (
         if (sq_free && sq_free_thread == TID_W'(t) && free_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]--;
         end
-        if (alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t)) begin
-          filter_next[t][b] -= int'(filt_flush_dec[b*FLUSH_DEC_W+:FLUSH_DEC_W]);
+        if (filt_dec_valid && filt_dec_thread == TID_W'(t)) begin
+          filter_next[t][b] -= int'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]);
         end
         if (filter_next[t][b] < 0) filter_bad_low = 1'b1;
         if (filter_next[t][b] > CNT_MAX) filter_bad_high = 1'b1;
@@ -332,7 +353,7 @@ module nas_sq_sva (
       &alloc_sq_wr_d0 |-> alloc_sq_idx_d0[0+:SQ_IDX_W] != alloc_sq_idx_d0[SQ_IDX_W+:SQ_IDX_W]);
 
   a_addr_before_search : assert property (@(posedge clk) disable iff (!rst_n)
-      a2_match |-> !entry_searched[a2_idx_q]);
+      addr_wr_a2 |-> !entry_searched[addr_wr_idx_a2]);
 
   // ===========================================================================
   // Store-address pipe and data port
@@ -359,34 +380,118 @@ module nas_sq_sva (
     end
   end
 
-  a_stop_taken : assert property (@(posedge clk) disable iff (!rst_n)
-      stop_valid && stop_entry_ok |=> a1_valid_q);
+  // The checker follows each taken transfer to the cycle of its entry write
+  // and expects the write exactly when the entry still holds the op and the
+  // flush has not removed it in between.
+  function automatic logic flush_removes(input logic [TID_W-1:0]     thread,
+                                         input logic [ROB_TAG_W-1:0] rob_tag);
+    return alloc_flush_f1 && alloc_flush_thread_f1 == thread &&
+        younger_or_equal(rob_tag, alloc_flush_rob_tag_f1);
+  endfunction
 
-  a_stop_dropped : assert property (@(posedge clk) disable iff (!rst_n)
-      a1_valid_q |-> $past(stop_valid && stop_entry_ok));
+  function automatic logic entry_holds(input logic [SQ_IDX_W-1:0]  idx,
+                                       input logic [TID_W-1:0]     thread,
+                                       input logic [ROB_TAG_W-1:0] rob_tag);
+    logic [SQ_ENTRIES-1:0] valids;
+    valids = $sampled(sq_valid);
+    return valids[idx] && thread_of(idx) == thread && rob_of(idx) == rob_tag;
+  endfunction
 
-  a_stdata_taken : assert property (@(posedge clk) disable iff (!rst_n)
-      stdata_valid && stdata_entry_ok |=> s2_valid_q);
+  logic                 stop1_valid;
+  logic [SQ_IDX_W-1:0]  stop1_idx;
+  logic [TID_W-1:0]     stop1_thread;
+  logic [ROB_TAG_W-1:0] stop1_rob;
+  logic [VA_W-1:0]      stop1_sum;
+  logic                 stop2_valid;
+  logic [SQ_IDX_W-1:0]  stop2_idx;
+  logic [TID_W-1:0]     stop2_thread;
+  logic [ROB_TAG_W-1:0] stop2_rob;
+  logic [VA_W-1:0]      stop2_sum;
+  logic                 data1_valid;
+  logic [SQ_IDX_W-1:0]  data1_idx;
+  logic [TID_W-1:0]     data1_thread;
+  logic [ROB_TAG_W-1:0] data1_rob;
 
-  a_stdata_dropped : assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid_q |-> $past(stdata_valid && stdata_entry_ok));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop1_valid <= 1'b0;
+      stop2_valid <= 1'b0;
+      data1_valid <= 1'b0;
+    end else begin
+      stop1_valid <= stop_valid && stop_entry_ok;
+      stop2_valid <= stop1_valid && !flush_removes(stop1_thread, stop1_rob);
+      data1_valid <= stdata_valid && stdata_entry_ok;
+    end
+  end
 
-  // the carry-select add against a plain 64-bit sum
-  logic [VA_W-1:0] a1_sum;
-  assign a1_sum = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+  always_ff @(posedge clk) begin
+    stop1_idx    <= stop_sq_idx;
+    stop1_thread <= stop_thread;
+    stop1_rob    <= stop_rob_tag;
+    stop1_sum    <= stop_base + {{(VA_W - IMM_W) {stop_imm[IMM_W-1]}}, stop_imm};
+    stop2_idx    <= stop1_idx;
+    stop2_thread <= stop1_thread;
+    stop2_rob    <= stop1_rob;
+    stop2_sum    <= stop1_sum;
+    data1_idx    <= stdata_sq_idx;
+    data1_thread <= stdata_thread;
+    data1_rob    <= stdata_rob_tag;
+  end
 
-  a_ag_sum : assert property (@(posedge clk) disable iff (!rst_n)
-      a1_pass |=> a2_addr_q == $past(a1_sum[PA_W-1:0]) &&
-      a2_fault_q == $past(|a1_sum[VA_W-1:PA_W]));
+  logic                 addr_expected;
+  logic                 data_expected;
+  logic                 stop2_fault;
+  logic                 stop2_misaligned;
+  logic [MASK_W-1:0]    stop2_mask;
 
-  a_addr_from_a1 : assert property (@(posedge clk) disable iff (!rst_n)
-      a2_match |-> $past(a1_pass));
+  always_comb begin
+    addr_expected = stop2_valid && entry_holds(stop2_idx, stop2_thread, stop2_rob) &&
+        !flush_removes(stop2_thread, stop2_rob);
+    data_expected = data1_valid && entry_holds(data1_idx, data1_thread, data1_rob) &&
+        !flush_removes(data1_thread, data1_rob);
+    stop2_fault   = |stop2_sum[VA_W-1:PA_W];
+    case (size_of(stop2_idx))
+      SIZE_BYTE: begin
+        stop2_misaligned = 1'b0;
+        stop2_mask       = MASK_W'(8'h01) << stop2_sum[WORD_OFS_W-1:0];
+      end
+      SIZE_HALF: begin
+        stop2_misaligned = stop2_sum[0];
+        stop2_mask       = MASK_W'(8'h03) << stop2_sum[WORD_OFS_W-1:0];
+      end
+      SIZE_WORD: begin
+        stop2_misaligned = |stop2_sum[1:0];
+        stop2_mask       = MASK_W'(8'h0f) << stop2_sum[WORD_OFS_W-1:0];
+      end
+      default: begin
+        stop2_misaligned = |stop2_sum[WORD_OFS_W-1:0];
+        stop2_mask       = MASK_W'(8'hff);
+      end
+    endcase
+  end
+
+  a_addr_write : assert property (@(posedge clk) disable iff (!rst_n)
+      addr_wr_a2 == addr_expected);
+
+  a_addr_fields : assert property (@(posedge clk) disable iff (!rst_n)
+      addr_wr_a2 |-> addr_wr_idx_a2 == stop2_idx &&
+      addr_word_a2 == stop2_sum[PA_W-1:WORD_OFS_W] &&
+      addr_trap_a2 == (stop2_misaligned || stop2_fault) &&
+      addr_cause_a2 == (stop2_misaligned ? CAUSE_ST_MISALIGN :
+                        stop2_fault ? CAUSE_ST_FAULT : CAUSE_W'(0)) &&
+      addr_mask_a2 == (addr_trap_a2 ? MASK_W'(0) : stop2_mask));
 
   a_addr_not_killed : assert property (@(posedge clk) disable iff (!rst_n)
-      a2_match |-> !sq_flush_kill[a2_idx_q]);
+      addr_wr_a2 |-> !sq_flush_kill[addr_wr_idx_a2]);
+
+  a_data_write : assert property (@(posedge clk) disable iff (!rst_n)
+      data_wr_s2 == data_expected);
+
+  a_data_index : assert property (@(posedge clk) disable iff (!rst_n)
+      data_wr_s2 |-> data_wr_idx_s2 == data1_idx);
 
   a_rsearch_after_write : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_rsearch_valid |-> $past(a2_match));
+      sq_rsearch_valid |-> $past(addr_wr_a2 && !addr_trap_a2));
 
   // ===========================================================================
   // Search order
@@ -445,10 +550,95 @@ module nas_sq_sva (
   // ===========================================================================
   // Drain port
   // ===========================================================================
+  // The checker keeps each thread's drain order as the L1 sees it: a
+  // generation that a refusal of a live drain advances, the send and ack
+  // points, and whether the thread waits for the fill of a miss.
+  logic                 flight1_valid;
+  logic [TID_W-1:0]     flight1_thread;
+  int                   flight1_gen;
+  logic                 flight2_valid;
+  logic [TID_W-1:0]     flight2_thread;
+  int                   flight2_gen;
+  int                   gen_ref      [NAS_THREADS];
+  logic [TAG_W-1:0]     send_ref     [NAS_THREADS];
+  logic                 wait_ref     [NAS_THREADS];
+  logic [MSHR_W-1:0]    wait_mshr_ref[NAS_THREADS];
+  logic                 live_refuse;
+  logic [NAS_THREADS-1:0] next_committed;
+  logic [NAS_THREADS-1:0] sendable;
+
+  always_comb begin
+    live_refuse = amo_dr_resp_valid && flight2_valid &&
+        flight2_gen == gen_ref[flight2_thread] && amo_dr_resp_status != DR_RESP_ACK;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      next_committed[t] = 1'b0;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (sq_valid[entry] && entry_committed[entry] &&
+            thread_of(SQ_IDX_W'(entry)) == TID_W'(t) && tag_of(SQ_IDX_W'(entry)) == send_ref[t]) begin
+          next_committed[t] = 1'b1;
+        end
+      end
+      sendable[t] = next_committed[t] && !wait_ref[t] &&
+          !(live_refuse && flight2_thread == TID_W'(t));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight1_valid <= 1'b0;
+      flight2_valid <= 1'b0;
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        gen_ref[t]       <= 0;
+        send_ref[t]      <= '0;
+        wait_ref[t]      <= 1'b0;
+        wait_mshr_ref[t] <= '0;
+      end
+    end else begin
+      flight1_valid  <= sq_dr_valid && amo_dr_ready;
+      flight1_thread <= sq_dr_thread;
+      flight1_gen    <= gen_ref[sq_dr_thread];
+      flight2_valid  <= flight1_valid;
+      flight2_thread <= flight1_thread;
+      flight2_gen    <= flight1_gen;
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (live_refuse && flight2_thread == TID_W'(t)) begin
+          gen_ref[t]  <= gen_ref[t] + 1;
+          send_ref[t] <= ack_ref[t];
+        end else if (sq_dr_valid && amo_dr_ready && sq_dr_thread == TID_W'(t)) begin
+          send_ref[t] <= send_ref[t] + 1'b1;
+        end
+        if (live_refuse && flight2_thread == TID_W'(t) && amo_dr_resp_status == DR_RESP_MISS) begin
+          wait_ref[t]      <= !(l1fill_valid && l1fill_mshr == amo_dr_resp_mshr);
+          wait_mshr_ref[t] <= amo_dr_resp_mshr;
+        end else if (wait_ref[t] && l1fill_valid && l1fill_mshr == wait_mshr_ref[t]) begin
+          wait_ref[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // held until accepted, unless a refusal rewinds the offer's thread
   a_drain_stable : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_dr_valid && !amo_dr_ready |=>
+      sq_dr_valid && !amo_dr_ready && !(live_refuse && flight2_thread == sq_dr_thread) |=>
       sq_dr_valid && $stable(sq_dr_thread) && $stable(sq_dr_addr) && $stable(sq_dr_data) &&
       $stable(sq_dr_mask) && $stable(sq_dr_kind));
+
+  // an offer made before the rewind of its thread is withdrawn
+  a_drain_withdrawn : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_dr_valid && !amo_dr_ready && live_refuse && flight2_thread == sq_dr_thread |=>
+      !sq_dr_valid);
+
+  // a thread waiting for its fill makes no request
+  a_drain_not_waiting : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_dr_valid |-> !wait_ref[sq_dr_thread]);
+
+  // a free port is offered the next store of a thread that can send
+  a_drain_port_used : assert property (@(posedge clk) disable iff (!rst_n)
+      !sq_dr_valid && |sendable |=> sq_dr_valid);
+
+  // the offer names the next store of its thread
+  a_drain_in_order : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_dr_valid && !$past(sq_dr_valid && !amo_dr_ready) |-> next_committed[sq_dr_thread]);
 
   a_drain_kind : assert property (@(posedge clk) disable iff (!rst_n)
       sq_dr_valid |-> sq_dr_kind == DRAIN_STORE && sq_dr_addr[WORD_OFS_W-1:0] == '0);
@@ -479,6 +669,69 @@ module nas_sq_sva (
 
   a_filter_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
       !filter_bad_high);
+
+  // The checker marks each counted store by entry, from its p1 stage to its
+  // drain ack or flush, and works out what a flush must take out of each
+  // bucket one cycle later.
+  logic [SQ_ENTRIES-1:0] search_p1;
+  logic [SQ_ENTRIES-1:0] counted_ref;
+  int                    dec_next    [FILTER_BUCKETS];
+  int                    dec_ref     [FILTER_BUCKETS];
+  logic                  dec_ref_valid;
+  logic [TID_W-1:0]      dec_ref_thread;
+  logic                  dec_match;
+  int                    dec_total;
+
+  always_comb begin
+    for (int b = 0; b < FILTER_BUCKETS; b++) dec_next[b] = 0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (sq_flush_kill[entry] && counted_ref[entry]) begin
+        dec_next[int'(entry_bucket[entry*FILTER_IDX_W+:FILTER_IDX_W])]++;
+      end
+    end
+    dec_match = 1'b1;
+    dec_total = 0;
+    for (int b = 0; b < FILTER_BUCKETS; b++) begin
+      if (int'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]) != dec_ref[b]) dec_match = 1'b0;
+      dec_total += int'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_p1      <= '0;
+      counted_ref    <= '0;
+      dec_ref_valid  <= 1'b0;
+      dec_ref_thread <= '0;
+      for (int b = 0; b < FILTER_BUCKETS; b++) dec_ref[b] <= 0;
+    end else begin
+      search_p1 <= search_set;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (sq_flush_kill[entry] || (sq_free && sq_free_idx == SQ_IDX_W'(entry))) begin
+          counted_ref[entry] <= 1'b0;
+        end else if (filt_inc_valid && search_p1[entry]) begin
+          counted_ref[entry] <= 1'b1;
+        end
+      end
+      dec_ref_valid  <= alloc_flush_f1;
+      dec_ref_thread <= alloc_flush_thread_f1;
+      for (int b = 0; b < FILTER_BUCKETS; b++) dec_ref[b] <= dec_next[b];
+    end
+  end
+
+  a_filter_inc_entry : assert property (@(posedge clk) disable iff (!rst_n)
+      filt_inc_valid |-> $onehot(search_p1));
+
+  a_filter_dec_cycle : assert property (@(posedge clk) disable iff (!rst_n)
+      filt_dec_valid == dec_ref_valid);
+
+  a_filter_dec_count : assert property (@(posedge clk) disable iff (!rst_n)
+      filt_dec_valid |-> filt_dec_thread == dec_ref_thread && dec_match &&
+      dec_total <= SEARCH_AHEAD);
+
+  // the window slots of the thread are not refilled before its decrement
+  a_filter_dec_no_refill : assert property (@(posedge clk) disable iff (!rst_n)
+      filt_dec_valid |-> !(filt_inc_valid && filt_inc_thread == filt_dec_thread));
 
   generate
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe

@@ -4,6 +4,7 @@ rtl/nas_sq_filter.v
 rtl/nas_sq_search.v
 rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
+rtl/nas_sq_operand.v
 rtl/nas_ag_add.v
 rtl/nas_own_match.v
 rtl/nas_sq.v

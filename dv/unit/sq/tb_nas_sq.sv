@@ -18,6 +18,14 @@ module tb_nas_sq;
   localparam longint DATA_LATENCY = 2;
   localparam integer WATCHDOG    = 4000;
 
+  // Stream scenario floor, and the longest commit-to-ack time of a thread
+  // whose drains hit while the other thread waits for fills
+  localparam real    STREAM_RATE_MIN   = 0.9;
+
+  // ROB tags that one thread's ops in flight may span
+  localparam integer ROB_SPAN_MAX      = 120;
+  localparam integer OTHER_LATENCY_MAX = 16;
+
   // ===========================================================================
   // Clock, reset and DUT nets
   // ===========================================================================
@@ -97,6 +105,7 @@ module tb_nas_sq;
   wire                                 sq_free;
   wire  [TID_W-1:0]                    sq_free_thread;
   wire  [SQ_IDX_W-1:0]                 sq_free_idx;
+  wire  [NAS_THREADS-1:0]              sq_flush_busy;
   wire                                 sq_cmpl_valid;
   wire  [TID_W-1:0]                    sq_cmpl_thread;
   wire  [ROB_TAG_W-1:0]                sq_cmpl_rob_tag;
@@ -178,6 +187,7 @@ module tb_nas_sq;
       .sq_free               (sq_free),
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
+      .sq_flush_busy         (sq_flush_busy),
       .sq_cmpl_valid         (sq_cmpl_valid),
       .sq_cmpl_thread        (sq_cmpl_thread),
       .sq_cmpl_rob_tag       (sq_cmpl_rob_tag),
@@ -197,7 +207,9 @@ module tb_nas_sq;
   int     thread_mask;       // threads that dispatch
   int     alloc_pct;         // chance of a store per slot and cycle
   int     max_live;          // stores in flight per thread
-  int     order_mode;        // 0 random, 1 address first, 2 data first, 3 alternate
+  int     order_mode;        // 0 random, 1 address first, 2 data first, 3 alternate,
+                             // 4 both together
+  bit     alloc_stream;      // thread 0 dispatches one store every cycle
   int     operand_delay;     // largest operand delay
   int     commit_pct;
   int     cmpl_ready_pct;
@@ -214,6 +226,9 @@ module tb_nas_sq;
   int     lq_base;           // report latency of the LQ model
   int     lq_extra;          // largest extra report latency
   int     flush_searched;    // random flushes aim at searched stores awaiting their report
+  int     miss0_pct;         // when not negative, thread 0 drains miss at this rate, else ack
+  int     window_start;      // measured cycles of the stream and fill-wait scenarios
+  int     window_end;
 
   // forced L1 answers in acceptance order, used before random ones
   int     forced_status[$];
@@ -243,6 +258,7 @@ module tb_nas_sq;
     bit                     reported;
     longint                 report_cycle;
     bit                     committed;
+    longint                 commit_cycle;
     bit                     l1_written;
   } store_t;
 
@@ -307,6 +323,7 @@ module tb_nas_sq;
   bit      refusing      [NAS_THREADS];
   int      refused_idx   [NAS_THREADS];
   bit      refused_miss  [NAS_THREADS];
+  longint  refuse_cycle  [NAS_THREADS];
   longint  fill_cycle    [NAS_THREADS];
   typedef struct {
     longint               cycle;
@@ -319,6 +336,7 @@ module tb_nas_sq;
   // filter reads waiting for their c2 result
   bit               filt_pending  [LD_PIPES];
   int               filt_expected [LD_PIPES];
+  bit               flush_last;
 
   // driven this cycle, checked at the falling edge
   int               fp_idx        [LD_PIPES];
@@ -335,6 +353,10 @@ module tb_nas_sq;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
   int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset, cnt_stale_realloc;
+  int      cnt_window_cmpl, cnt_window_commit, cnt_other_drain, max_other_latency;
+  int      cnt_flush_again;
+  bit      flush_thread_last_valid;
+  bit [TID_W-1:0] flush_thread_last;
 
   // ===========================================================================
   // Helpers
@@ -505,6 +527,8 @@ module tb_nas_sq;
 
   task automatic drive_flush();
     int victims[$];
+    flush_thread_last_valid = flushing;
+    flush_thread_last       = flushing_thread;
     flushing = 1'b0;
     foreach (kill_now[i]) kill_now[i] = 1'b0;
 
@@ -532,6 +556,7 @@ module tb_nas_sq;
       flush_req              = 1'b0;
       flushing               = 1'b1;
       flushing_thread        = flush_req_thread;
+      if (flush_thread_last_valid && flush_thread_last == flush_req_thread) cnt_flush_again++;
       alloc_flush_f1         = 1'b1;
       alloc_flush_thread_f1  = flush_req_thread;
       alloc_flush_rob_tag_f1 = flush_req_rob;
@@ -585,12 +610,20 @@ module tb_nas_sq;
       int pick;
       store_t n;
       alloc_idx[s] = -1;
-      if (!pct(alloc_pct) || free_list.size() == 0) continue;
-      t = $urandom_range(0, NAS_THREADS - 1);
+      if (alloc_stream && s != 0) continue;
+      if ((!alloc_stream && !pct(alloc_pct)) || free_list.size() == 0) continue;
+      t = alloc_stream ? 0 : $urandom_range(0, NAS_THREADS - 1);
       if (((thread_mask >> t) & 1) == 0) continue;
       if (flushing && flushing_thread == t) continue;
       if (order[t].size() >= max_live) continue;
-      next_rob[t] = next_rob[t] + (pct(50) ? 8'd2 : 8'd1);
+      begin
+        bit [ROB_TAG_W-1:0] rob;
+        rob = next_rob[t] + (pct(50) ? 8'd2 : 8'd1);
+        // the thread's ops in flight span at most half the ROB tag space, so
+        // a full ROB stops dispatch
+        if (order[t].size() > 0 && 8'(rob - st[order[t][0]].rob) >= ROB_SPAN_MAX) continue;
+        next_rob[t] = rob;
+      end
       pick = $urandom_range(0, free_list.size() - 1);
       // mostly reuse the entry of a flushed store with this ROB tag, whose
       // stale operands may still arrive in this cycle
@@ -625,11 +658,11 @@ module tb_nas_sq;
         mode = (order_mode == 0) ? $urandom_range(1, 2) :
                (order_mode == 3) ? ((cnt_alloc % 2) + 1) : order_mode;
         d1 = $urandom_range(1, operand_delay);
-        d2 = d1 + $urandom_range(1, operand_delay);
+        d2 = (mode == 4) ? d1 : d1 + $urandom_range(1, operand_delay);
         n.addr_due = now + ((mode == 1) ? d1 : d2);
         n.data_due = now + ((mode == 1) ? d2 : d1);
         if (mode == 1) cnt_addr_first++;
-        else cnt_data_first++;
+        else if (mode == 2) cnt_data_first++;
       end
       n.addr_vis = NEVER;
       n.data_vis = NEVER;
@@ -925,11 +958,14 @@ module tb_nas_sq;
         end
       end
       filt_pending[p]  = ldp_filt_rd_c1[p];
-      // a store dropped in its search stage is counted for one cycle only
-      filt_expected[p] = alloc_flush_f1 ? -1 :
+      // A flushed store leaves the filter at the end of the cycle after the
+      // flush, and a store dropped in its search stage is counted for one
+      // cycle only, so reads in both cycles are not judged.
+      filt_expected[p] = (alloc_flush_f1 || flush_last) ? -1 :
           filter_count(ldp_filt_thread_c1[p*TID_W+:TID_W],
                        bucket_of(ldp_filt_addr_c1[p*WORD_ADDR_W+:WORD_ADDR_W]));
     end
+    flush_last = alloc_flush_f1;
   endtask
 
   task automatic check_done();
@@ -959,6 +995,7 @@ module tb_nas_sq;
     st[i].reported     = 1'b1;
     st[i].report_cycle = now;
     cnt_cmpl++;
+    if (now >= window_start && now < window_end) cnt_window_cmpl++;
   endtask
 
   task automatic check_drain();
@@ -992,6 +1029,11 @@ module tb_nas_sq;
             if (refused_miss[t] && fill_cycle[t] >= now) fail("store resent before its fill");
             refusing[t] = 1'b0;
           end else begin
+            // drains sent before the refusal was answered are retried, and
+            // later ones must not be sent at all
+            if (now > refuse_cycle[t]) begin
+              fail($sformatf("drain of thread %0d sent after its rewind", t));
+            end
             r.stale = 1'b1;
             cnt_stale++;
           end
@@ -1001,6 +1043,7 @@ module tb_nas_sq;
         if (match) begin
           int status;
           if (forced_status.size() > 0) status = forced_status.pop_front();
+          else if (miss0_pct >= 0) status = (t == 0 && pct(miss0_pct)) ? DR_RESP_MISS : DR_RESP_ACK;
           else status = pct(ack_pct) ? DR_RESP_ACK : (pct(miss_pct) ? DR_RESP_MISS : DR_RESP_RETRY);
           r.status = status[L1_STATUS_W-1:0];
           if (status == DR_RESP_ACK) begin
@@ -1010,6 +1053,7 @@ module tb_nas_sq;
             refusing[t]     = 1'b1;
             refused_idx[t]  = e;
             refused_miss[t] = (status == DR_RESP_MISS);
+            refuse_cycle[t] = now + 2;
             fill_cycle[t]   = NEVER;
             if (status == DR_RESP_MISS) begin
               longint fc;
@@ -1039,6 +1083,13 @@ module tb_nas_sq;
         if (sq_free_idx != resp_cur.idx || sq_free_thread != resp_cur.thread) fail("free entry");
         if (order[t].size() == 0 || order[t][0] != resp_cur.idx) fail("free out of order");
         else void'(order[t].pop_front());
+        // a store of thread 1 drained while thread 0 waits for a fill
+        if (t == 1 && miss0_pct >= 0) begin
+          if (refusing[0] && refused_miss[0]) cnt_other_drain++;
+          if (now - st[resp_cur.idx].commit_cycle > max_other_latency) begin
+            max_other_latency = int'(now - st[resp_cur.idx].commit_cycle);
+          end
+        end
         st[resp_cur.idx].valid = 1'b0;
         free_list.push_back(resp_cur.idx);
         cnt_free++;
@@ -1051,8 +1102,10 @@ module tb_nas_sq;
   task automatic apply_cycle_updates();
     // commit
     if (commit_now) begin
-      st[commit_idx].committed = 1'b1;
+      st[commit_idx].committed    = 1'b1;
+      st[commit_idx].commit_cycle = now;
       cnt_commit++;
+      if (now >= window_start && now < window_end) cnt_window_commit++;
     end
 
     // flush
@@ -1117,6 +1170,10 @@ module tb_nas_sq;
     lq_base        = LQ_LATENCY;
     lq_extra       = 0;
     flush_searched = 0;
+    alloc_stream   = 0;
+    miss0_pct      = -1;
+    window_start   = 0;
+    window_end     = 0;
     run_cycles     = 3000;
   endtask
 
@@ -1171,6 +1228,33 @@ module tb_nas_sq;
         flush_searched = 1;
         lq_base        = LQ_LATENCY_MAX;
         word_span      = 4;
+        run_cycles     = 4000;
+      end
+      "stream": begin
+        // one thread, one store a cycle with both operands in the cycle after
+        // dispatch, every port ready and the ROB committing each store in the
+        // cycle after its report
+        alloc_stream   = 1;
+        order_mode     = 4;
+        operand_delay  = 1;
+        commit_pct     = 100;
+        cmpl_ready_pct = 100;
+        dr_ready_pct   = 100;
+        ack_pct        = 100;
+        run_cycles     = 2000;
+        window_start   = 200;
+        window_end     = 1800;
+      end
+      "fill": begin
+        // thread 0 misses on most drains with long fills, thread 1 keeps
+        // committing stores that hit
+        alloc_pct      = 60;
+        operand_delay  = 3;
+        commit_pct     = 100;
+        cmpl_ready_pct = 100;
+        dr_ready_pct   = 90;
+        miss0_pct      = 60;
+        fill_delay     = 40;
         run_cycles     = 4000;
       end
       "reset", "random": begin
@@ -1249,6 +1333,7 @@ module tb_nas_sq;
       refusing[t]     = 1'b0;
       refused_idx[t]  = -1;
       refused_miss[t] = 1'b0;
+      refuse_cycle[t] = NEVER;
       fill_cycle[t]   = NEVER;
     end
     foreach (kill_now[i]) kill_now[i] = 1'b0;
@@ -1256,6 +1341,7 @@ module tb_nas_sq;
       filt_pending[p] = 1'b0;
       fp_idx[p] = -1;
     end
+    flush_last = 1'b0;
     flush_req  = 1'b0;
     flushing   = 1'b0;
     commit_now = 1'b0;
@@ -1319,10 +1405,11 @@ module tb_nas_sq;
     end
 
     // wind down: no new stores, no random flush, everything drains
-    alloc_pct  = 0;
-    flush_pct  = 0;
-    stale_pct  = 0;
-    commit_pct = 100;
+    alloc_pct      = 0;
+    alloc_stream   = 0;
+    flush_pct      = 0;
+    stale_pct      = 0;
+    commit_pct     = 100;
     cmpl_ready_pct = 100;
     begin
       int idle;
@@ -1374,9 +1461,31 @@ module tb_nas_sq;
     require("resolution searches", cnt_rsearch);
     require("forwarding reads with data", cnt_fp_data);
     require("non-zero filter reads", cnt_filt_nonzero);
-    require("address-first stores", cnt_addr_first);
-    require("data-first stores", cnt_data_first);
+    if (order_mode != 4) begin
+      require("address-first stores", cnt_addr_first);
+      require("data-first stores", cnt_data_first);
+    end
     case (test_name)
+      "stream": begin
+        real cmpl_rate;
+        real commit_rate;
+        cmpl_rate   = real'(cnt_window_cmpl) / real'(window_end - window_start);
+        commit_rate = real'(cnt_window_commit) / real'(window_end - window_start);
+        $display("  stream of thread 0 over cycles %0d to %0d: %0.3f stores reported and %0.3f committed per cycle",
+                 window_start, window_end, cmpl_rate, commit_rate);
+        if (cmpl_rate < STREAM_RATE_MIN || commit_rate < STREAM_RATE_MIN) begin
+          fail($sformatf("stream rate below %0.2f per cycle", STREAM_RATE_MIN));
+        end
+      end
+      "fill": begin
+        require("misses", cnt_miss);
+        require("drains of thread 1 while thread 0 waits for a fill", cnt_other_drain);
+        $display("  thread 1 drains while thread 0 waits for a fill %0d, longest commit to ack %0d cycles",
+                 cnt_other_drain, max_other_latency);
+        if (max_other_latency > OTHER_LATENCY_MAX) begin
+          fail($sformatf("a store of thread 1 took %0d cycles from commit to ack", max_other_latency));
+        end
+      end
       "trap": begin
         require("traps", cnt_trap);
         require("range faults", cnt_fault);
@@ -1390,24 +1499,13 @@ module tb_nas_sq;
       end
       "report": begin
         require("killed searched stores", cnt_kill_searched);
+        require("flushes of one thread in consecutive cycles", cnt_flush_again);
       end
       "flush": begin
         require("flushes", cnt_flush);
         require("killed searched stores", cnt_kill_searched);
         require("stale operands", cnt_stale_sent);
         require("stale operands in the reallocation cycle", cnt_stale_realloc);
-      end
-      "report": begin
-        // flushes of searched stores whose report is still due, with the longest
-        // report latency allowed and new stores of the same tags right after
-        commit_pct     = 10;
-        alloc_pct      = 70;
-        operand_delay  = 1;
-        flush_pct      = 10;
-        flush_searched = 1;
-        lq_base        = LQ_LATENCY_MAX;
-        word_span      = 4;
-        run_cycles     = 4000;
       end
       "reset": require("resets in traffic", cnt_reset);
       "random": begin
@@ -1426,8 +1524,8 @@ module tb_nas_sq;
              cnt_rsearch, cnt_psearch, cnt_flush, cnt_kill, cnt_kill_searched);
     $display("  drains missed %0d (fill same cycle %0d), retried %0d, ignored %0d, stale operands %0d (reallocation cycle %0d)",
              cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent, cnt_stale_realloc);
-    $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d)",
-             cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero);
+    $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d), flushes of one thread in consecutive cycles %0d",
+             cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero, cnt_flush_again);
     if (errors != 0) begin
       $display("FAIL: %s, %0d errors", test_name, errors);
       $fatal(1);
