@@ -53,12 +53,15 @@ ELAB_CMD        = $(ELAB_EXE) lint --top $(DUT_TOP) --rules chip --no-latches \
                   --lists $(ELAB_DIR)/$(DUT_TOP)_ --elab $(ELAB_DIR)/$(DUT_TOP).elab \
                   -f $(RTL_F) $(RAM_MACRO_V)
 
-# Reports that every passing check leaves; the latch list must exist and be empty
+# Reports that every passing check leaves. The latch list and the list of
+# text that a simulator may run otherwise than the netlist (SV-222 and its
+# kind) must exist and be empty.
 ELAB_REPORTS    = $(ELAB_DIR)/$(DUT_TOP).elab $(ELAB_DIR)/$(DUT_TOP)_seq.txt
 ELAB_LATCHES    = $(ELAB_DIR)/$(DUT_TOP)_latch.txt
+ELAB_UNLIKE     = $(ELAB_DIR)/$(DUT_TOP)_unlike.txt
 
 # Verdict: $(call ELAB_VERDICT,LOG,RC_FILE). The check must have exited 0 and
-# printed its banner and no error.
+# printed its banner and no error, and both lists above must be empty.
 define ELAB_VERDICT
 status=0; \
 if [ "$$(cat $(2))" != 0 ]; then echo "elab: the check exited $$(cat $(2))"; status=1; fi; \
@@ -69,6 +72,8 @@ for report in $(ELAB_REPORTS); do \
 done; \
 if [ ! -f $(ELAB_LATCHES) ]; then echo "elab: latch list $(ELAB_LATCHES) is missing"; status=1; \
 elif [ -s $(ELAB_LATCHES) ]; then echo "elab: latches listed in $(ELAB_LATCHES):"; cat $(ELAB_LATCHES); status=1; fi; \
+if [ ! -f $(ELAB_UNLIKE) ]; then echo "elab: list $(ELAB_UNLIKE) is missing"; status=1; \
+elif [ -s $(ELAB_UNLIKE) ]; then echo "elab: simulation and netlist may differ, listed in $(ELAB_UNLIKE):"; cat $(ELAB_UNLIKE); status=1; fi; \
 exit $$status
 endef
 
