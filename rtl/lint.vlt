@@ -25,6 +25,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'AMO_*'"    
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FENCE_*'"                    // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REG_*'"                      // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'RES_*'"                      // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'ROOM_*'"                     // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'NAS_THREADS'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'TID_W'"                      // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'LQ_ENTRIES'"                 // shared include name

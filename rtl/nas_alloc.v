@@ -9,6 +9,8 @@ module nas_alloc (
     disp_thread,
     disp_kind,
     disp_ready,
+    disp_lq_room,
+    disp_sq_room,
     disp_resp_valid,
     disp_resp_lq_idx,
     disp_resp_sq_idx,
@@ -26,6 +28,8 @@ module nas_alloc (
     sq_free_thread,
     sq_free_idx,
     pred_hold_req,
+    pred_train_pending,
+    sq_flush_busy,
     amo_disp_ready,
     alloc_accept_d0,
     alloc_lq_wr_d0,
@@ -62,12 +66,6 @@ module nas_alloc (
   localparam [LQ_CNT_W-1:0] LQ_CNT_TWO = 2;
   localparam [TAG_W-1:0]    TAG_TWO    = 2;
 
-  // Occupancy limits at which ready may still be high (two ops ahead)
-  localparam [LQ_CNT_W-1:0] LQ_READY_TOTAL = LQ_ENTRIES - DISP_SLOTS;
-  localparam [LQ_CNT_W-1:0] LQ_READY_OWN   = LQ_ENTRIES - LQ_MIN - DISP_SLOTS;
-  localparam [SQ_CNT_W-1:0] SQ_READY_TOTAL = SQ_ENTRIES - DISP_SLOTS;
-  localparam [SQ_CNT_W-1:0] SQ_READY_OWN   = SQ_ENTRIES - SQ_MIN - DISP_SLOTS;
-
   // ===========================================================================
   // Ports
   // ===========================================================================
@@ -78,6 +76,8 @@ module nas_alloc (
   input  wire [DISP_SLOTS*TID_W-1:0]         disp_thread;
   input  wire [DISP_SLOTS*KIND_W-1:0]        disp_kind;
   output wire [NAS_THREADS-1:0]              disp_ready;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_lq_room;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_sq_room;
   output wire [DISP_SLOTS-1:0]               disp_resp_valid;
   output wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
   output wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
@@ -97,6 +97,8 @@ module nas_alloc (
   input  wire [TID_W-1:0]                    sq_free_thread;
   input  wire [SQ_IDX_W-1:0]                 sq_free_idx;
   input  wire                                pred_hold_req;
+  input  wire [NAS_THREADS-1:0]              pred_train_pending;
+  input  wire [NAS_THREADS-1:0]              sq_flush_busy;
   input  wire [NAS_THREADS-1:0]              amo_disp_ready;
 
   output wire [DISP_SLOTS-1:0]               alloc_accept_d0;
@@ -124,8 +126,6 @@ module nas_alloc (
   reg  [SQ_ENTRIES-1:0]                      sq_free_q;
   reg  [NAS_THREADS*LQ_CNT_W-1:0]            lq_count_q;
   reg  [NAS_THREADS*SQ_CNT_W-1:0]            sq_count_q;
-  reg  [LQ_CNT_W-1:0]                        lq_total_q;
-  reg  [SQ_CNT_W-1:0]                        sq_total_q;
 
   // per-thread tags
   reg  [NAS_THREADS*TAG_W-1:0]               load_head_q;
@@ -301,8 +301,6 @@ module nas_alloc (
   // ===========================================================================
   wire [NAS_THREADS*SLOT_CNT_W-1:0] lq_alloc_count;
   wire [NAS_THREADS*SLOT_CNT_W-1:0] sq_alloc_count;
-  wire [SLOT_CNT_W-1:0]             lq_alloc_all;
-  wire [SLOT_CNT_W-1:0]             sq_alloc_all;
 
   genvar thread;
   generate
@@ -321,9 +319,6 @@ module nas_alloc (
       assign sq_alloc_count[thread*SLOT_CNT_W+:SLOT_CNT_W] = {sq_take0 & sq_take1, sq_take0 ^ sq_take1};
     end
   endgenerate
-
-  assign lq_alloc_all = {slot_lq_wr[0] & slot_lq_wr[1], slot_lq_wr[0] ^ slot_lq_wr[1]};
-  assign sq_alloc_all = {slot_sq_wr[0] & slot_sq_wr[1], slot_sq_wr[0] ^ slot_sq_wr[1]};
 
   // ===========================================================================
   // Commit matching
@@ -454,10 +449,6 @@ module nas_alloc (
       store_commit_entry_q[cmt_thread0*SQ_IDX_W+:SQ_IDX_W] :
       store_commit_entry_q[cmt_thread1*SQ_IDX_W+:SQ_IDX_W];
 
-  wire [SLOT_CNT_W-1:0] load_commit_all;
-
-  assign load_commit_all = {cmt_load0 & cmt_load1, cmt_load0 ^ cmt_load1};
-
   // ===========================================================================
   // Flush reclaim
   // ===========================================================================
@@ -534,7 +525,7 @@ module nas_alloc (
   end
 
   // ===========================================================================
-  // Totals
+  // Count step
   // ===========================================================================
   // LQ counts move by the allocations less the commits of this cycle. Both
   // come late from the ports, so they only select one of the sums prepared
@@ -553,21 +544,6 @@ module nas_alloc (
       endcase
     end
   endfunction
-
-  wire [LQ_CNT_W-1:0] lq_total_base;
-
-  assign lq_total_base = lq_total_q - lq_kill_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lq_total_q <= {LQ_CNT_W{1'b0}};
-      sq_total_q <= {SQ_CNT_W{1'b0}};
-    end else begin
-      lq_total_q <= lq_count_step(lq_total_base, lq_alloc_all, load_commit_all);
-      sq_total_q <= sq_total_q + {{(SQ_CNT_W - SLOT_CNT_W) {1'b0}}, sq_alloc_all} -
-          {{(SQ_CNT_W - 1) {1'b0}}, sq_free} - sq_kill_count;
-    end
-  end
 
   // ===========================================================================
   // Per-thread tags, counts and rings
@@ -752,30 +728,57 @@ module nas_alloc (
       end
 
       // -----------------------------------------------------------------------
-      // Ready, two ops ahead
+      // Ready
       // -----------------------------------------------------------------------
-      // Commits and kills of this cycle are left out, which can only
-      // overstate the occupancy, to keep the popcount off the ready path.
-      wire [LQ_CNT_W-1:0] lq_count_ahead;
-      wire [LQ_CNT_W-1:0] lq_total_ahead;
-      wire [SQ_CNT_W-1:0] sq_count_ahead;
-      wire [SQ_CNT_W-1:0] sq_total_ahead;
-      wire                lq_fit;
-      wire                sq_fit;
-      wire                flush_now;
+      // Queue space is not part of ready, because room limits the loads and
+      // stores and the other kinds take no entry.
+      wire flush_now;
 
-      assign lq_count_ahead = lq_count + {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, lq_alloc};
-      assign lq_total_ahead = lq_total_q + {{(LQ_CNT_W - SLOT_CNT_W) {1'b0}}, lq_alloc_all};
-      assign sq_count_ahead = sq_count + {{(SQ_CNT_W - SLOT_CNT_W) {1'b0}}, sq_alloc};
-      assign sq_total_ahead = sq_total_q + {{(SQ_CNT_W - SLOT_CNT_W) {1'b0}}, sq_alloc_all};
-
-      assign lq_fit = (lq_total_ahead <= LQ_READY_TOTAL) & (lq_count_ahead <= LQ_READY_OWN);
-      assign sq_fit = (sq_total_ahead <= SQ_READY_TOTAL) & (sq_count_ahead <= SQ_READY_OWN);
       assign flush_now = flush_valid & (flush_thread == thread);
 
-      assign ready_next[thread] = lq_fit & sq_fit & ~pred_hold_req & ~flush_now;
+      assign ready_next[thread] = ~pred_hold_req & ~flush_now & ~pred_train_pending[thread] &
+          ~sq_flush_busy[thread];
     end
   endgenerate
+
+  // ===========================================================================
+  // Dispatch room
+  // ===========================================================================
+  // Room is worked out from the counts after this cycle's allocations and
+  // before its commits, drains and kills, so it can only lag the free entries.
+  // A thread whose ready falls is offered nothing, and its share of the pool
+  // goes to the other thread.
+  wire [NAS_THREADS-1:0]        room_block;
+  wire [NAS_THREADS*ROOM_W-1:0] lq_room;
+  wire [NAS_THREADS*ROOM_W-1:0] sq_room;
+
+  assign room_block = ~ready_next;
+
+  nas_alloc_room #(
+      .MIN  (LQ_MIN),
+      .POOL (LQ_POOL),
+      .CNT_W(LQ_CNT_W)
+  ) u_room_lq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(lq_count_q),
+      .alloc(lq_alloc_count),
+      .block(room_block),
+      .room (lq_room)
+  );
+
+  nas_alloc_room #(
+      .MIN  (SQ_MIN),
+      .POOL (SQ_POOL),
+      .CNT_W(SQ_CNT_W)
+  ) u_room_sq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(sq_count_q),
+      .alloc(sq_alloc_count),
+      .block(room_block),
+      .room (sq_room)
+  );
 
   // ===========================================================================
   // Ready, hold, response and registered flush
@@ -807,12 +810,21 @@ module nas_alloc (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // amo_disp_ready comes from a flop in nas_amo, so ready stays one gate
-  // behind flops.
-  assign disp_ready             = ready_q & amo_disp_ready;
+  // amo_disp_ready and sq_flush_busy come from flops in nas_amo and nas_sq,
+  // so ready and room stay one gate behind flops.
+  assign disp_ready             = ready_q & amo_disp_ready & ~sq_flush_busy;
   assign disp_resp_valid        = resp_valid_q;
   assign disp_resp_lq_idx       = resp_lq_idx_q;
   assign disp_resp_sq_idx       = resp_sq_idx_q;
+
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_room_out
+      assign disp_lq_room[thread*ROOM_W+:ROOM_W] =
+          sq_flush_busy[thread] ? ROOM_NONE : lq_room[thread*ROOM_W+:ROOM_W];
+      assign disp_sq_room[thread*ROOM_W+:ROOM_W] =
+          sq_flush_busy[thread] ? ROOM_NONE : sq_room[thread*ROOM_W+:ROOM_W];
+    end
+  endgenerate
 
   assign alloc_accept_d0        = slot_accept;
   assign alloc_lq_wr_d0         = slot_lq_wr;

@@ -2,6 +2,7 @@
 rtl/nas_rst_sync.v
 rtl/nas_pred_ram.v
 rtl/nas_alloc_pick.v
+rtl/nas_alloc_room.v
 rtl/nas_alloc_count.v
 rtl/nas_alloc.v
 rtl/nas_pred.v

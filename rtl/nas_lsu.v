@@ -18,6 +18,8 @@ module nas_lsu (
     disp_fence_pred,
     disp_fence_succ,
     disp_ready,
+    disp_lq_room,
+    disp_sq_room,
     disp_resp_valid,
     disp_resp_lq_idx,
     disp_resp_sq_idx,
@@ -115,6 +117,8 @@ module nas_lsu (
   input  wire [DISP_SLOTS*FENCE_W-1:0]       disp_fence_pred;
   input  wire [DISP_SLOTS*FENCE_W-1:0]       disp_fence_succ;
   output wire [NAS_THREADS-1:0]              disp_ready;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_lq_room;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_sq_room;
   output wire [DISP_SLOTS-1:0]               disp_resp_valid;
   output wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
   output wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
@@ -254,6 +258,7 @@ module nas_lsu (
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_row_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp_d2;
   wire                                  pred_hold_req;
+  wire [NAS_THREADS-1:0]                pred_train_pending;
   wire                                  pred_train_ready;
   wire                                  pred_train_event;
   wire                                  pred_train_drop_event;
@@ -354,6 +359,7 @@ module nas_lsu (
   wire                                  sq_free;
   wire [TID_W-1:0]                      sq_free_thread;
   wire [SQ_IDX_W-1:0]                   sq_free_idx;
+  wire [NAS_THREADS-1:0]                sq_flush_busy;
   wire                                  sq_cmpl_valid;
   wire [TID_W-1:0]                      sq_cmpl_thread;
   wire [ROB_TAG_W-1:0]                  sq_cmpl_rob_tag;
@@ -376,6 +382,10 @@ module nas_lsu (
   // ===========================================================================
   // Allocation
   // ===========================================================================
+  // The predictor drives the training hold per thread. It has no source in
+  // this build, so the hold is tied off.
+  assign pred_train_pending = {NAS_THREADS{1'b0}};
+
   nas_alloc u_alloc (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -383,6 +393,8 @@ module nas_lsu (
       .disp_thread           (disp_thread),
       .disp_kind             (disp_kind),
       .disp_ready            (disp_ready),
+      .disp_lq_room          (disp_lq_room),
+      .disp_sq_room          (disp_sq_room),
       .disp_resp_valid       (disp_resp_valid),
       .disp_resp_lq_idx      (disp_resp_lq_idx),
       .disp_resp_sq_idx      (disp_resp_sq_idx),
@@ -400,6 +412,8 @@ module nas_lsu (
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
+      .pred_train_pending    (pred_train_pending),
+      .sq_flush_busy         (sq_flush_busy),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
@@ -762,6 +776,7 @@ module nas_lsu (
       .sq_free               (sq_free),
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
+      .sq_flush_busy         (sq_flush_busy),
       .sq_cmpl_valid         (sq_cmpl_valid),
       .sq_cmpl_thread        (sq_cmpl_thread),
       .sq_cmpl_rob_tag       (sq_cmpl_rob_tag),

@@ -7,7 +7,10 @@ module nas_alloc_sva (
     rst_n,
     disp_valid,
     disp_thread,
+    disp_kind,
     disp_ready,
+    disp_lq_room,
+    disp_sq_room,
     disp_resp_valid,
     disp_resp_lq_idx,
     disp_resp_sq_idx,
@@ -21,6 +24,8 @@ module nas_alloc_sva (
     sq_free_thread,
     sq_free_idx,
     pred_hold_req,
+    pred_train_pending,
+    sq_flush_busy,
     amo_disp_ready,
     alloc_accept_d0,
     alloc_lq_wr_d0,
@@ -43,8 +48,6 @@ module nas_alloc_sva (
     sq_free_q,
     lq_count_q,
     sq_count_q,
-    lq_total_q,
-    sq_total_q,
     load_head_q,
     load_tail_q,
     store_head_q,
@@ -55,6 +58,10 @@ module nas_alloc_sva (
     load_head_entry_q,
     store_commit_entry_q,
     ready_q,
+    lq_alloc_count,
+    sq_alloc_count,
+    lq_room,
+    sq_room,
     cmt_store0,
     cmt_store1_raw
 );
@@ -62,13 +69,17 @@ module nas_alloc_sva (
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  localparam CMT_SLOTS = DISP_SLOTS;
+  localparam CMT_SLOTS  = DISP_SLOTS;
+  localparam SLOT_CNT_W = 2;
 
   input wire                                clk;
   input wire                                rst_n;
   input wire [DISP_SLOTS-1:0]               disp_valid;
   input wire [DISP_SLOTS*TID_W-1:0]         disp_thread;
+  input wire [DISP_SLOTS*KIND_W-1:0]        disp_kind;
   input wire [NAS_THREADS-1:0]              disp_ready;
+  input wire [NAS_THREADS*ROOM_W-1:0]       disp_lq_room;
+  input wire [NAS_THREADS*ROOM_W-1:0]       disp_sq_room;
   input wire [DISP_SLOTS-1:0]               disp_resp_valid;
   input wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
   input wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
@@ -82,6 +93,8 @@ module nas_alloc_sva (
   input wire [TID_W-1:0]                    sq_free_thread;
   input wire [SQ_IDX_W-1:0]                 sq_free_idx;
   input wire                                pred_hold_req;
+  input wire [NAS_THREADS-1:0]              pred_train_pending;
+  input wire [NAS_THREADS-1:0]              sq_flush_busy;
   input wire [NAS_THREADS-1:0]              amo_disp_ready;
   input wire [DISP_SLOTS-1:0]               alloc_accept_d0;
   input wire [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
@@ -104,8 +117,6 @@ module nas_alloc_sva (
   input wire [SQ_ENTRIES-1:0]               sq_free_q;
   input wire [NAS_THREADS*LQ_CNT_W-1:0]     lq_count_q;
   input wire [NAS_THREADS*SQ_CNT_W-1:0]     sq_count_q;
-  input wire [LQ_CNT_W-1:0]                 lq_total_q;
-  input wire [SQ_CNT_W-1:0]                 sq_total_q;
   input wire [NAS_THREADS*TAG_W-1:0]        load_head_q;
   input wire [NAS_THREADS*TAG_W-1:0]        load_tail_q;
   input wire [NAS_THREADS*TAG_W-1:0]        store_head_q;
@@ -116,6 +127,10 @@ module nas_alloc_sva (
   input wire [NAS_THREADS*CMT_SLOTS*LQ_IDX_W-1:0] load_head_entry_q;
   input wire [NAS_THREADS*SQ_IDX_W-1:0]     store_commit_entry_q;
   input wire [NAS_THREADS-1:0]              ready_q;
+  input wire [NAS_THREADS*SLOT_CNT_W-1:0]   lq_alloc_count;
+  input wire [NAS_THREADS*SLOT_CNT_W-1:0]   sq_alloc_count;
+  input wire [NAS_THREADS*ROOM_W-1:0]       lq_room;
+  input wire [NAS_THREADS*ROOM_W-1:0]       sq_room;
   input wire                                cmt_store0;
   input wire                                cmt_store1_raw;
 
@@ -233,13 +248,6 @@ module nas_alloc_sva (
       end
     end
 
-    if (32'(lq_total_q) != 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W])) begin
-      count_error = 1'b1;
-    end
-    if (32'(sq_total_q) != 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W])) begin
-      count_error = 1'b1;
-    end
-
     // each thread keeps its minimum: max(c0, MIN) + max(c1, MIN) <= entries
     if (at_least(32'(lq_count_q[0+:LQ_CNT_W]), LQ_MIN) +
         at_least(32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]), LQ_MIN)
@@ -257,14 +265,133 @@ module nas_alloc_sva (
   // Free lists, counts and rings
   // ===========================================================================
   a_lq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      lq_mapped == ~lq_free_q && lq_live == lq_used && lq_used == 32'(lq_total_q));
+      lq_mapped == ~lq_free_q && lq_live == lq_used &&
+      lq_used == 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]));
   a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      sq_mapped == ~sq_free_q && sq_live == sq_used && sq_used == 32'(sq_total_q));
+      sq_mapped == ~sq_free_q && sq_live == sq_used &&
+      sq_used == 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]));
   a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
   a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);
   a_head_entries: assert property (@(posedge clk) disable iff (!rst_n) !head_entry_error);
   a_head_tag: assert property (@(posedge clk) disable iff (!rst_n)
       alloc_sq_head_tag == store_head_q);
+
+  // ===========================================================================
+  // Dispatch room
+  // ===========================================================================
+  // Offered room is judged against the state seen in the same cycle. Room
+  // from the unused minimum comes first and the rest is pool. The pool parts
+  // of both threads must fit the free pool, and both rooms the free entries.
+  logic [NAS_THREADS*LQ_CNT_W-1:0] prev_lq_count_q;
+  logic [NAS_THREADS*LQ_CNT_W-1:0] prev_sq_count_q;
+  logic                            prev_valid_q;
+  int unsigned                     lq_room_pool;
+  int unsigned                     sq_room_pool;
+  int unsigned                     lq_pool_free;
+  int unsigned                     sq_pool_free;
+  int unsigned                     lq_room_sum;
+  int unsigned                     sq_room_sum;
+
+  function automatic int unsigned room_of(input logic [NAS_THREADS*ROOM_W-1:0] room,
+                                          input int thread);
+    return int'(room[thread*ROOM_W+:ROOM_W]);
+  endfunction
+
+  function automatic int unsigned unused_min(input int unsigned count, input int unsigned minimum);
+    return (count < minimum) ? minimum - count : 0;
+  endfunction
+
+  function automatic int unsigned pool_held(input int unsigned count, input int unsigned minimum);
+    return (count > minimum) ? count - minimum : 0;
+  endfunction
+
+  function automatic int unsigned room_floor(input logic [NAS_THREADS*LQ_CNT_W-1:0] counts,
+                                             input int thread, input int unsigned minimum,
+                                             input int unsigned pool);
+    int unsigned own;
+    int unsigned free;
+    int unsigned floor;
+    own   = unused_min(int'(counts[thread*LQ_CNT_W+:LQ_CNT_W]), minimum);
+    free  = pool - pool_held(int'(counts[0+:LQ_CNT_W]), minimum) -
+        pool_held(int'(counts[LQ_CNT_W+:LQ_CNT_W]), minimum);
+    own   = (own > 2) ? 2 : own;
+    free  = (free > 4) ? 4 : free;
+    floor = own + free / 2;
+    return (floor > 2) ? 2 : floor;
+  endfunction
+
+  function automatic int unsigned presented(input int thread, input logic [KIND_W-1:0] kind);
+    int unsigned count;
+    logic [DISP_SLOTS-1:0]        valid;
+    logic [DISP_SLOTS*TID_W-1:0]  threads;
+    logic [DISP_SLOTS*KIND_W-1:0] kinds;
+    valid   = $sampled(disp_valid);
+    threads = $sampled(disp_thread);
+    kinds   = $sampled(disp_kind);
+    count   = 0;
+    for (int s = 0; s < DISP_SLOTS; s++) begin
+      if (valid[s] && int'(threads[s*TID_W+:TID_W]) == thread &&
+          kinds[s*KIND_W+:KIND_W] == kind) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  always_comb begin
+    lq_room_pool = 0;
+    sq_room_pool = 0;
+    lq_room_sum  = 0;
+    sq_room_sum  = 0;
+    lq_pool_free = LQ_POOL;
+    sq_pool_free = SQ_POOL;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      int unsigned lq_count;
+      int unsigned sq_count;
+      int unsigned lq_offer;
+      int unsigned sq_offer;
+      lq_count     = int'(lq_count_q[t*LQ_CNT_W+:LQ_CNT_W]);
+      sq_count     = int'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]);
+      lq_offer     = room_of(disp_lq_room, t);
+      sq_offer     = room_of(disp_sq_room, t);
+      lq_room_sum  += lq_offer;
+      sq_room_sum  += sq_offer;
+      lq_pool_free -= pool_held(lq_count, LQ_MIN);
+      sq_pool_free -= pool_held(sq_count, SQ_MIN);
+      if (lq_offer > unused_min(lq_count, LQ_MIN)) begin
+        lq_room_pool += lq_offer - unused_min(lq_count, LQ_MIN);
+      end
+      if (sq_offer > unused_min(sq_count, SQ_MIN)) begin
+        sq_room_pool += sq_offer - unused_min(sq_count, SQ_MIN);
+      end
+    end
+  end
+
+  // counts after the allocations of the previous cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q    <= 1'b0;
+      prev_lq_count_q <= '0;
+      prev_sq_count_q <= '0;
+    end else begin
+      prev_valid_q <= 1'b1;
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        prev_lq_count_q[t*LQ_CNT_W+:LQ_CNT_W] <= lq_count_q[t*LQ_CNT_W+:LQ_CNT_W] +
+            LQ_CNT_W'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
+        prev_sq_count_q[t*LQ_CNT_W+:LQ_CNT_W] <= LQ_CNT_W'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]) +
+            LQ_CNT_W'(sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
+      end
+    end
+  end
+
+  a_lq_room_pool: assert property (@(posedge clk) disable iff (!rst_n)
+      lq_room_pool <= lq_pool_free);
+  a_sq_room_pool: assert property (@(posedge clk) disable iff (!rst_n)
+      sq_room_pool <= sq_pool_free);
+  a_lq_room_free: assert property (@(posedge clk) disable iff (!rst_n)
+      lq_room_sum <= $countones(lq_free_q));
+  a_sq_room_free: assert property (@(posedge clk) disable iff (!rst_n)
+      sq_room_sum <= $countones(sq_free_q));
 
   // ===========================================================================
   // Dispatch
@@ -288,15 +415,43 @@ module nas_alloc_sva (
   genvar thread;
   generate
     for (thread = 0; thread < NAS_THREADS; thread++) begin : g_thread
-      // ready promises room for two more ops of any mix on both queues
-      a_ready_fits: assert property (@(posedge clk) disable iff (!rst_n)
-          ready_q[thread] |->
-          lq_total_q <= LQ_ENTRIES - DISP_SLOTS &&
-          lq_count_q[thread*LQ_CNT_W+:LQ_CNT_W] <= LQ_ENTRIES - LQ_MIN - DISP_SLOTS &&
-          sq_total_q <= SQ_ENTRIES - DISP_SLOTS &&
-          sq_count_q[thread*SQ_CNT_W+:SQ_CNT_W] <= SQ_ENTRIES - SQ_MIN - DISP_SLOTS);
+      a_ready_next: assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n) |->
+          ready_q[thread] == $past(!pred_hold_req && !(flush_valid && flush_thread == thread) &&
+                                   !pred_train_pending[thread] && !sq_flush_busy[thread]));
+      a_ready_out: assert property (@(posedge clk) disable iff (!rst_n)
+          disp_ready[thread] ==
+          (ready_q[thread] && amo_disp_ready[thread] && !sq_flush_busy[thread]));
       a_ready_amo: assert property (@(posedge clk) disable iff (!rst_n)
           !amo_disp_ready[thread] |-> !disp_ready[thread]);
+      a_train_hold: assert property (@(posedge clk) disable iff (!rst_n)
+          pred_train_pending[thread] |=>
+          !disp_ready[thread] && room_of(disp_lq_room, thread) == 0 &&
+          room_of(disp_sq_room, thread) == 0);
+      a_flush_busy: assert property (@(posedge clk) disable iff (!rst_n)
+          sq_flush_busy[thread] |->
+          !disp_ready[thread] && room_of(disp_lq_room, thread) == 0 &&
+          room_of(disp_sq_room, thread) == 0);
+      a_room_blocked: assert property (@(posedge clk) disable iff (!rst_n)
+          !ready_q[thread] |-> room_of(lq_room, thread) == 0 && room_of(sq_room, thread) == 0);
+      a_room_code: assert property (@(posedge clk) disable iff (!rst_n)
+          lq_room[thread*ROOM_W+:ROOM_W] != 2'd3 && sq_room[thread*ROOM_W+:ROOM_W] != 2'd3);
+
+      // The floor is worked out from the previous cycle's counts after its
+      // allocations: the unused minimum up to two, plus half the free pool
+      // that is left.
+      a_lq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
+          prev_valid_q && ready_q[thread] |->
+          room_of(lq_room, thread) >= room_floor(prev_lq_count_q, thread, LQ_MIN, LQ_POOL));
+      a_sq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
+          prev_valid_q && ready_q[thread] |->
+          room_of(sq_room, thread) >= room_floor(prev_sq_count_q, thread, SQ_MIN, SQ_POOL));
+
+      // Dispatch presents no more loads or stores of a thread than its room
+      m_lq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
+          presented(thread, KIND_LOAD) <= room_of(disp_lq_room, thread));
+      m_sq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
+          presented(thread, KIND_STORE) <= room_of(disp_sq_room, thread));
       a_ready_after_flush: assert property (@(posedge clk) disable iff (!rst_n)
           flush_valid && flush_thread == thread |=> !ready_q[thread]);
       a_no_alloc_in_f1: assert property (@(posedge clk) disable iff (!rst_n)
@@ -304,6 +459,10 @@ module nas_alloc_sva (
     end
 
     for (slot = 0; slot < DISP_SLOTS; slot++) begin : g_slot
+      a_accept_all: assert property (@(posedge clk) disable iff (!rst_n)
+          disp_valid[slot] && disp_ready[disp_thread[slot*TID_W+:TID_W]] &&
+          !(flush_valid && flush_thread == disp_thread[slot*TID_W+:TID_W]) |->
+          alloc_accept_d0[slot]);
       a_accept_ready: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_accept_d0[slot] |->
           disp_valid[slot] && disp_ready[disp_thread[slot*TID_W+:TID_W]] &&

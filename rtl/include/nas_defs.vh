@@ -21,6 +21,14 @@ localparam [1:0] SIZE_WORD      = 2'd2;
 localparam [1:0] SIZE_DOUBLE    = 2'd3;
 
 // -----------------------------------------------------------------------------
+// Dispatch room per thread and queue
+// -----------------------------------------------------------------------------
+localparam       ROOM_W         = 2;
+localparam [1:0] ROOM_NONE      = 2'd0;
+localparam [1:0] ROOM_ONE       = 2'd1;
+localparam [1:0] ROOM_TWO       = 2'd2;
+
+// -----------------------------------------------------------------------------
 // Trap causes (RISC-V exception codes)
 // -----------------------------------------------------------------------------
 localparam [3:0] CAUSE_ILLEGAL      = 4'd2;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/nas_alloc_pick.v
+rtl/nas_alloc_room.v
 rtl/nas_alloc_count.v
 rtl/nas_alloc.v
 dv/sva/nas_alloc_sva.sv

@@ -11,8 +11,13 @@ module tb_nas_alloc;
   int n_lq = LQ_ENTRIES;
   int n_sq = SQ_ENTRIES;
 
-  localparam ROB_LIMIT   = 120;
-  localparam CYCLES      = 40000;
+  localparam ROB_LIMIT    = 120;
+  localparam RANDOM_END   = 40000;
+  localparam ROUND_CYCLES = 1300;
+  localparam ROUNDS       = 4;
+  localparam CYCLES       = RANDOM_END + ROUNDS * ROUND_CYCLES;
+  localparam LQ_MAX       = LQ_MIN + LQ_POOL;
+  localparam SQ_MAX       = SQ_MIN + SQ_POOL;
 
   // ===========================================================================
   // DUT
@@ -23,6 +28,8 @@ module tb_nas_alloc;
   logic [DISP_SLOTS*TID_W-1:0]        disp_thread;
   logic [DISP_SLOTS*KIND_W-1:0]       disp_kind;
   wire  [NAS_THREADS-1:0]             disp_ready;
+  wire  [NAS_THREADS*ROOM_W-1:0]      disp_lq_room;
+  wire  [NAS_THREADS*ROOM_W-1:0]      disp_sq_room;
   wire  [DISP_SLOTS-1:0]              disp_resp_valid;
   wire  [DISP_SLOTS*LQ_IDX_W-1:0]     disp_resp_lq_idx;
   wire  [DISP_SLOTS*SQ_IDX_W-1:0]     disp_resp_sq_idx;
@@ -40,6 +47,8 @@ module tb_nas_alloc;
   logic [TID_W-1:0]                   sq_free_thread;
   logic [SQ_IDX_W-1:0]                sq_free_idx;
   logic                               pred_hold_req;
+  logic [NAS_THREADS-1:0]             pred_train_pending;
+  logic [NAS_THREADS-1:0]             sq_flush_busy;
   logic [NAS_THREADS-1:0]             amo_disp_ready;
   wire  [DISP_SLOTS-1:0]              alloc_accept_d0;
   wire  [DISP_SLOTS-1:0]              alloc_lq_wr_d0;
@@ -66,6 +75,8 @@ module tb_nas_alloc;
       .disp_thread           (disp_thread),
       .disp_kind             (disp_kind),
       .disp_ready            (disp_ready),
+      .disp_lq_room          (disp_lq_room),
+      .disp_sq_room          (disp_sq_room),
       .disp_resp_valid       (disp_resp_valid),
       .disp_resp_lq_idx      (disp_resp_lq_idx),
       .disp_resp_sq_idx      (disp_resp_sq_idx),
@@ -83,6 +94,8 @@ module tb_nas_alloc;
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
+      .pred_train_pending    (pred_train_pending),
+      .sq_flush_busy         (sq_flush_busy),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
@@ -136,6 +149,9 @@ module tb_nas_alloc;
   int     sq_rob     [SQ_ENTRIES];
   bit     sq_cmt     [SQ_ENTRIES];
   bit     ready_pred [NAS_THREADS];
+  int     room_pred  [2][NAS_THREADS];
+  int     room_turn  [2];
+  int     busy_left  [NAS_THREADS];
   bit     hold_prev;
   bit     flush_prev;
   int     flush_prev_thread;
@@ -157,7 +173,11 @@ module tb_nas_alloc;
   int     stat_sq_kills;
   int     stat_parity [2];
   int     stat_pool_max [NAS_THREADS];
-  int     stat_min_reached;
+  int     stat_both_last [2];
+  int     stat_odd_split [2];
+  int     stat_train;
+  int     stat_busy;
+  int     stat_rounds;
   bit     in_reset;
   bit     skip_wait;
 
@@ -182,26 +202,84 @@ module tb_nas_alloc;
     return (value < floor) ? floor : value;
   endfunction
 
-  // two more ops of the thread fit without eating the other thread's minimum
-  function automatic bit fits_two(input int own, input int other, input int entries,
-                                  input int minimum);
-    return at_least(own + 2, minimum) + at_least(other, minimum) <= entries;
+  function automatic int at_most(input int value, input int ceiling);
+    return (value > ceiling) ? ceiling : value;
   endfunction
 
   function automatic bit younger_or_same(input int tag, input int ref_tag);
     return ((tag - ref_tag) & 8'hff) < 128;
   endfunction
 
+  function automatic int room_out(input logic [NAS_THREADS*ROOM_W-1:0] room, input int t);
+    return int'(room[t*ROOM_W+:ROOM_W]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Room rule
+  // ---------------------------------------------------------------------------
+  // Each thread is offered up to two entries, from its unused minimum first
+  // and from the free pool after it. When the pool cannot cover what both
+  // lack, a thread that lacks no more than half the pool gets what it lacks
+  // and the other the rest. Otherwise each gets half, and the odd entry goes
+  // to the threads in turn. A blocked thread is offered nothing.
+  task automatic predict_room(input int q, input int count0, input int count1,
+                              input bit block0, input bit block1);
+    int minimum;
+    int free;
+    int half;
+    int counts  [NAS_THREADS];
+    bit blocked [NAS_THREADS];
+    int own     [NAS_THREADS];
+    int need    [NAS_THREADS];
+    int share   [NAS_THREADS];
+    minimum    = (q == 0) ? LQ_MIN : SQ_MIN;
+    free       = (q == 0) ? LQ_POOL : SQ_POOL;
+    counts[0]  = count0;
+    counts[1]  = count1;
+    blocked[0] = block0;
+    blocked[1] = block1;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      free    -= at_least(counts[t] - minimum, 0);
+      own[t]   = blocked[t] ? 0 : at_most(at_least(minimum - counts[t], 0), 2);
+      need[t]  = blocked[t] ? 0 : 2 - own[t];
+    end
+    if (free < 0) fail($sformatf("queue %0d holds more than its pool", q));
+    half = free / 2;
+    if (need[0] + need[1] <= free) begin
+      share[0] = need[0];
+      share[1] = need[1];
+    end else if (need[0] > half && need[1] > half) begin
+      share[0] = half;
+      share[1] = half;
+      if (free % 2 == 1) begin
+        share[room_turn[q]]++;
+        room_turn[q] = 1 - room_turn[q];
+      end
+    end else if (need[0] <= half) begin
+      share[0] = need[0];
+      share[1] = free - need[0];
+    end else begin
+      share[1] = need[1];
+      share[0] = free - need[1];
+    end
+    for (int t = 0; t < NAS_THREADS; t++) room_pred[q][t] = own[t] + share[t];
+  endtask
+
   task automatic model_reset();
     for (int t = 0; t < NAS_THREADS; t++) begin
       rob_list[t].delete();
       sq_list[t].delete();
-      next_rob[t]   = $urandom_range(0, 255);
-      load_tail[t]  = 0;
-      store_tail[t] = 0;
-      parity[t]     = 0;
-      ready_pred[t] = 1'b0;
+      next_rob[t]     = $urandom_range(0, 255);
+      load_tail[t]    = 0;
+      store_tail[t]   = 0;
+      parity[t]       = 0;
+      ready_pred[t]   = 1'b0;
+      room_pred[0][t] = 0;
+      room_pred[1][t] = 0;
+      busy_left[t]    = 0;
     end
+    room_turn[0] = 0;
+    room_turn[1] = 0;
     for (int e = 0; e < n_lq; e++) begin
       lq_busy[e] = 1'b0;
       lq_rob[e]  = 0;
@@ -217,44 +295,72 @@ module tb_nas_alloc;
   endtask
 
   task automatic drive_idle();
-    disp_valid     = '0;
-    disp_thread    = '0;
-    disp_kind      = '0;
-    cmt_valid      = '0;
-    cmt_thread     = '0;
-    cmt_rob_tag    = '0;
-    flush_valid    = 1'b0;
-    flush_thread   = '0;
-    flush_rob_tag  = '0;
-    lq_flush_kill  = '0;
-    sq_flush_kill  = '0;
-    sq_free        = 1'b0;
-    sq_free_thread = '0;
-    sq_free_idx    = '0;
-    pred_hold_req  = 1'b0;
-    amo_disp_ready = '1;
+    disp_valid         = '0;
+    disp_thread        = '0;
+    disp_kind          = '0;
+    cmt_valid          = '0;
+    cmt_thread         = '0;
+    cmt_rob_tag        = '0;
+    flush_valid        = 1'b0;
+    flush_thread       = '0;
+    flush_rob_tag      = '0;
+    lq_flush_kill      = '0;
+    sq_flush_kill      = '0;
+    sq_free            = 1'b0;
+    sq_free_thread     = '0;
+    sq_free_idx        = '0;
+    pred_hold_req      = 1'b0;
+    pred_train_pending = '0;
+    sq_flush_busy      = '0;
+    amo_disp_ready     = '1;
   endtask
 
   // ===========================================================================
   // Stimulus knobs per phase
   // ===========================================================================
-  // phase 0: balanced random traffic
-  // phase 1: thread 0 never commits, so it fills its share and the pool
-  // phase 2: many flushes
-  // phase 3: hold and AMO back-pressure, single thread bursts
+  // Random phases:
+  //   0  balanced traffic
+  //   1  thread 0 never commits, so it fills its share and the pool
+  //   2  many flushes
+  //   3  hold, training, flush-busy and AMO back-pressure, single-thread bursts
+  // Directed rounds after RANDOM_END, one thread "big" and the other "small",
+  // each thread presenting up to its room every cycle (greedy):
+  //   10 empty both threads
+  //   11 big fills alone and must stop at exactly its maximum
+  //   12 small fills and must stop at exactly its minimum
+  //   13 big loses its youngest ops, both fill, commit and flush, so both
+  //      are offered the last pool entries
+  //   14 both fill without commits until the queues are full
+  localparam PHASE_EMPTY    = 10;
+  localparam PHASE_BIG      = 11;
+  localparam PHASE_SMALL    = 12;
+  localparam PHASE_CONTEND  = 13;
+  localparam PHASE_SETTLE   = 14;
+
   int pct_disp;
   int pct_commit [NAS_THREADS];
   int pct_flush;
   int pct_drain;
   int pct_hold;
   int pct_amo_low;
+  int pct_train;
+  int pct_busy;
+  bit greedy;
+  bit disp_on [NAS_THREADS];
+  int ops_max;
+  int big;
 
   task automatic set_phase(input int p);
-    phase = p;
+    phase   = p;
+    greedy  = (p >= PHASE_EMPTY);
+    disp_on[0] = 1'b1;
+    disp_on[1] = 1'b1;
+    pct_train  = 0;
+    pct_busy   = 0;
     case (p)
       0: begin
         pct_disp = 80; pct_commit[0] = 60; pct_commit[1] = 60; pct_flush = 2;
-        pct_drain = 60; pct_hold = 2; pct_amo_low = 2;
+        pct_drain = 60; pct_hold = 2; pct_amo_low = 2; pct_train = 1; pct_busy = 1;
       end
       1: begin
         pct_disp = 90; pct_commit[0] = 0; pct_commit[1] = 50; pct_flush = 0;
@@ -262,11 +368,75 @@ module tb_nas_alloc;
       end
       2: begin
         pct_disp = 90; pct_commit[0] = 40; pct_commit[1] = 40; pct_flush = 12;
-        pct_drain = 50; pct_hold = 1; pct_amo_low = 1;
+        pct_drain = 50; pct_hold = 1; pct_amo_low = 1; pct_busy = 2;
+      end
+      3: begin
+        pct_disp = 70; pct_commit[0] = 50; pct_commit[1] = 50; pct_flush = 3;
+        pct_drain = 50; pct_hold = 10; pct_amo_low = 15; pct_train = 8; pct_busy = 5;
+      end
+      PHASE_EMPTY: begin
+        pct_disp = 0; pct_commit[0] = 100; pct_commit[1] = 100; pct_flush = 0;
+        pct_drain = 100; pct_hold = 0; pct_amo_low = 0;
+        disp_on[0] = 1'b0; disp_on[1] = 1'b0;
+      end
+      PHASE_BIG, PHASE_SMALL: begin
+        pct_disp = 100; pct_commit[0] = 0; pct_commit[1] = 0; pct_flush = 0;
+        pct_drain = 0; pct_hold = 0; pct_amo_low = 0;
+        disp_on[1-big] = (p == PHASE_SMALL);
+        disp_on[big]   = (p == PHASE_BIG);
+      end
+      PHASE_CONTEND: begin
+        pct_disp = 100; pct_commit[0] = 10; pct_commit[1] = 10; pct_flush = 2;
+        pct_drain = 50; pct_hold = 0; pct_amo_low = 0;
       end
       default: begin
-        pct_disp = 70; pct_commit[0] = 50; pct_commit[1] = 50; pct_flush = 3;
-        pct_drain = 50; pct_hold = 10; pct_amo_low = 15;
+        pct_disp = 100; pct_commit[0] = 0; pct_commit[1] = 0; pct_flush = 0;
+        pct_drain = 0; pct_hold = 0; pct_amo_low = 0;
+      end
+    endcase
+  endtask
+
+  // Directed round boundaries, as offsets into the round
+  function automatic int round_phase(input int offset);
+    if (offset < 400) return PHASE_EMPTY;
+    if (offset < 600) return PHASE_BIG;
+    if (offset < 750) return PHASE_SMALL;
+    if (offset < 1150) return PHASE_CONTEND;
+    return PHASE_SETTLE;
+  endfunction
+
+  task automatic expect_counts(input string when, input int t, input int lq, input int sq);
+    if (lq_count(t) != lq || sq_count(t) != sq) begin
+      fail($sformatf("%s: thread %0d holds %0d LQ and %0d SQ entries, expected %0d and %0d",
+                     when, t, lq_count(t), sq_count(t), lq, sq));
+    end
+  endtask
+
+  // State checks at the start of each directed phase, after the previous one
+  task automatic check_round(input int p);
+    case (p)
+      PHASE_BIG: begin
+        expect_counts("emptied", 0, 0, 0);
+        expect_counts("emptied", 1, 0, 0);
+      end
+      PHASE_SMALL: begin
+        expect_counts("big alone", big, LQ_MAX, SQ_MAX);
+        expect_counts("big alone", 1 - big, 0, 0);
+      end
+      PHASE_CONTEND: begin
+        expect_counts("small after big", big, LQ_MAX, SQ_MAX);
+        expect_counts("small after big", 1 - big, LQ_MIN, SQ_MIN);
+      end
+      PHASE_EMPTY: begin
+        if (lq_count(0) + lq_count(1) != LQ_ENTRIES || sq_count(0) + sq_count(1) != SQ_ENTRIES ||
+            lq_count(0) < LQ_MIN || lq_count(1) < LQ_MIN ||
+            sq_count(0) < SQ_MIN || sq_count(1) < SQ_MIN) begin
+          fail($sformatf("settled: LQ %0d + %0d and SQ %0d + %0d, expected both queues full",
+                         lq_count(0), lq_count(1), sq_count(0), sq_count(1)));
+        end
+        stat_rounds++;
+      end
+      default: begin
       end
     endcase
   endtask
@@ -287,7 +457,12 @@ module tb_nas_alloc;
     stat_loads = 0; stat_stores = 0; stat_lq_commits = 0; stat_sq_commits = 0;
     stat_drains = 0; stat_flushes = 0; stat_lq_kills = 0; stat_sq_kills = 0;
     stat_parity[0] = 0; stat_parity[1] = 0;
-    stat_pool_max[0] = 0; stat_pool_max[1] = 0; stat_min_reached = 0;
+    stat_pool_max[0] = 0; stat_pool_max[1] = 0;
+    stat_both_last[0] = 0; stat_both_last[1] = 0;
+    stat_odd_split[0] = 0; stat_odd_split[1] = 0;
+    stat_train = 0; stat_busy = 0; stat_rounds = 0;
+    big = 1;
+    ops_max = DISP_SLOTS;
     lq_rob_tag = '0;
     sq_rob_tag = '0;
     drive_idle();
@@ -317,6 +492,23 @@ module tb_nas_alloc;
       if (cycle == 28000) set_phase(3);
       if (cycle == 34000) set_phase(0);
 
+      // directed rounds: big thread 1 with two ops a cycle, then thread 0
+      // with one, thread 0 with two and thread 1 with one
+      if (cycle >= RANDOM_END) begin
+        int offset;
+        int round;
+        round  = (cycle - RANDOM_END) / ROUND_CYCLES;
+        offset = (cycle - RANDOM_END) % ROUND_CYCLES;
+        if (offset == 0) begin
+          big     = (round == 0 || round == 3) ? 1 : 0;
+          ops_max = (round % 2 == 0) ? DISP_SLOTS : 1;
+        end
+        if (round_phase(offset) != phase) begin
+          if (phase >= PHASE_EMPTY) check_round(round_phase(offset));
+          set_phase(round_phase(offset));
+        end
+      end
+
       // reset in mid-traffic
       if (cycle == 24000) begin
         rst_n = 1'b0;
@@ -328,6 +520,7 @@ module tb_nas_alloc;
         @(posedge clk);
         #1;
         if (disp_ready != '0) fail("ready high in reset");
+        if (disp_lq_room != '0 || disp_sq_room != '0) fail("room offered in reset");
         rst_n     = 1'b1;
         in_reset  = 1'b0;
         skip_wait = 1'b1;
@@ -341,9 +534,17 @@ module tb_nas_alloc;
       for (int e = 0; e < n_sq; e++) sq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = sq_rob[e];
       drive_idle();
 
-      // ready and hold seen this cycle
+      // ready, hold, training and flush-busy seen this cycle
       for (int t = 0; t < NAS_THREADS; t++) begin
         amo_disp_ready[t] = ($urandom_range(0, 99) >= pct_amo_low);
+        pred_train_pending[t] = ($urandom_range(0, 99) < pct_train);
+        if (busy_left[t] == 0 && $urandom_range(0, 99) < pct_busy) begin
+          busy_left[t] = $urandom_range(1, 4);
+        end
+        sq_flush_busy[t] = (busy_left[t] > 0);
+        if (busy_left[t] > 0) busy_left[t]--;
+        if (pred_train_pending[t]) stat_train++;
+        if (sq_flush_busy[t]) stat_busy++;
       end
       if (alloc_hold_ack != hold_prev) fail("hold ack does not follow the request");
 
@@ -397,7 +598,7 @@ module tb_nas_alloc;
               if (op.kind == KIND_STORE) store_taken = 1'b1;
             end
           end
-          if (!cmt_valid[s] && $urandom_range(0, 99) < 3) begin
+          if (!cmt_valid[s] && !greedy && $urandom_range(0, 99) < 3) begin
             // a commit that names no queue entry
             cmt_valid[s] = 1'b1;
             cmt_thread[s*TID_W+:TID_W] = t;
@@ -405,9 +606,16 @@ module tb_nas_alloc;
           end
         end
 
-        // flush among the ops left after this cycle's commits
+        // flush among the ops left after this cycle's commits; the contended
+        // phase starts by taking the big thread's youngest eight ops
         flush_pos = -1;
-        if ($urandom_range(0, 99) < pct_flush) begin
+        if (phase == PHASE_CONTEND && (cycle - RANDOM_END) % ROUND_CYCLES == 750) begin
+          flush_pos     = at_least(rob_list[big].size() - 8, taken[big]);
+          flush_valid   = 1'b1;
+          flush_thread  = big;
+          flush_rob_tag = (flush_pos < rob_list[big].size()) ? rob_list[big][flush_pos].rob :
+              next_rob[big];
+        end else if ($urandom_range(0, 99) < pct_flush) begin
           int t;
           t = $urandom_range(0, NAS_THREADS - 1);
           flush_pos = $urandom_range(taken[t], rob_list[t].size());
@@ -423,6 +631,7 @@ module tb_nas_alloc;
       if ($urandom_range(0, 99) < pct_drain) begin
         int t;
         t = $urandom_range(0, NAS_THREADS - 1);
+        if (!(sq_list[t].size() > 0 && sq_cmt[sq_list[t][0].idx])) t = 1 - t;
         if (sq_list[t].size() > 0 && sq_cmt[sq_list[t][0].idx]) begin
           drain_thread   = t;
           sq_free        = 1'b1;
@@ -434,19 +643,57 @@ module tb_nas_alloc;
       // hold request
       pred_hold_req = ($urandom_range(0, 99) < pct_hold);
 
-      // dispatch
-      for (int s = 0; s < DISP_SLOTS; s++) begin
-        int t;
-        int r;
-        t = (phase == 3 && cycle % 64 < 32) ? (cycle / 64) % 2 : $urandom_range(0, 1);
-        r = $urandom_range(0, 99);
-        // in phase 1 thread 0 is load heavy, so it reaches its LQ share first
-        if (phase == 1 && t == 0) r = (r < 70) ? 0 : r;
-        disp_thread[s*TID_W+:TID_W] = t;
-        disp_kind[s*KIND_W+:KIND_W] = (r < 45) ? KIND_LOAD : (r < 80) ? KIND_STORE :
-            (r < 85) ? KIND_LR : (r < 90) ? KIND_SC : (r < 95) ? KIND_AMO : KIND_FENCE;
-        disp_valid[s] = ($urandom_range(0, 99) < pct_disp) &&
-            (rob_list[t].size() < ROB_LIMIT - 2);
+      // room as the dispatcher sees it, behind the flush-busy gate
+      #1;
+
+      // dispatch within the room of each thread
+      begin
+        int lq_left [NAS_THREADS];
+        int sq_left [NAS_THREADS];
+        int sent    [NAS_THREADS];
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          lq_left[t] = room_out(disp_lq_room, t);
+          sq_left[t] = room_out(disp_sq_room, t);
+          sent[t]    = 0;
+        end
+        for (int s = 0; s < DISP_SLOTS; s++) begin
+          int t;
+          int r;
+          int kind;
+          bit valid;
+          if (greedy) begin
+            // with both threads on, one op a thread takes one slot each in
+            // alternating order, and two ops a thread draw the slots at random
+            if (disp_on[0] && disp_on[1]) begin
+              t = (ops_max == 1) ? (s + cycle) % 2 : $urandom_range(0, 1);
+            end else begin
+              t = disp_on[0] ? 0 : 1;
+            end
+            valid = disp_on[t] && sent[t] < ops_max && (lq_left[t] > 0 || sq_left[t] > 0) &&
+                (rob_list[t].size() < ROB_LIMIT - 2);
+            kind = (lq_left[t] > 0 && (sq_left[t] == 0 || $urandom_range(0, 1) == 0)) ?
+                KIND_LOAD : KIND_STORE;
+          end else begin
+            t = (phase == 3 && cycle % 64 < 32) ? (cycle / 64) % 2 : $urandom_range(0, 1);
+            r = $urandom_range(0, 99);
+            // in phase 1 thread 0 is load heavy, so it reaches its LQ share first
+            if (phase == 1 && t == 0) r = (r < 70) ? 0 : r;
+            kind = (r < 45) ? KIND_LOAD : (r < 80) ? KIND_STORE : (r < 85) ? KIND_LR :
+                (r < 90) ? KIND_SC : (r < 95) ? KIND_AMO : KIND_FENCE;
+            valid = ($urandom_range(0, 99) < pct_disp) && (rob_list[t].size() < ROB_LIMIT - 2);
+            // beyond the room a queue op becomes a fence or is not sent
+            if ((kind == KIND_LOAD && lq_left[t] == 0) || (kind == KIND_STORE && sq_left[t] == 0)) begin
+              kind  = KIND_FENCE;
+              valid = valid && $urandom_range(0, 1);
+            end
+          end
+          if (valid && kind == KIND_LOAD) lq_left[t]--;
+          if (valid && kind == KIND_STORE) sq_left[t]--;
+          if (valid) sent[t]++;
+          disp_thread[s*TID_W+:TID_W] = t;
+          disp_kind[s*KIND_W+:KIND_W] = kind;
+          disp_valid[s] = valid;
+        end
       end
 
       #1;
@@ -455,12 +702,45 @@ module tb_nas_alloc;
       // Check outputs against the model
       // -----------------------------------------------------------------------
       for (int t = 0; t < NAS_THREADS; t++) begin
-        if (disp_ready[t] != (ready_pred[t] & amo_disp_ready[t])) begin
-          fail($sformatf("ready[%0d] is %0d, expected %0d", t, disp_ready[t],
-                         ready_pred[t] & amo_disp_ready[t]));
+        bit exp_ready;
+        int exp_lq_room;
+        int exp_sq_room;
+        exp_ready   = ready_pred[t] & amo_disp_ready[t] & ~sq_flush_busy[t];
+        exp_lq_room = sq_flush_busy[t] ? 0 : room_pred[0][t];
+        exp_sq_room = sq_flush_busy[t] ? 0 : room_pred[1][t];
+        if (disp_ready[t] != exp_ready) begin
+          fail($sformatf("ready[%0d] is %0d, expected %0d", t, disp_ready[t], exp_ready));
+        end
+        if (room_out(disp_lq_room, t) != exp_lq_room) begin
+          fail($sformatf("LQ room[%0d] is %0d, expected %0d (LQ %0d + %0d)", t,
+                         room_out(disp_lq_room, t), exp_lq_room, lq_count(0), lq_count(1)));
+        end
+        if (room_out(disp_sq_room, t) != exp_sq_room) begin
+          fail($sformatf("SQ room[%0d] is %0d, expected %0d (SQ %0d + %0d)", t,
+                         room_out(disp_sq_room, t), exp_sq_room, sq_count(0), sq_count(1)));
         end
       end
       if (alloc_hold_ack && disp_ready != '0) fail("ready high under hold ack");
+
+      // the last pool entries offered to both threads in one cycle
+      for (int q = 0; q < 2; q++) begin
+        int minimum;
+        int free;
+        int offered;
+        minimum = (q == 0) ? LQ_MIN : SQ_MIN;
+        free    = (q == 0) ? LQ_POOL : SQ_POOL;
+        offered = 0;
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          int held;
+          int room;
+          held  = (q == 0) ? lq_count(t) : sq_count(t);
+          room  = room_out((q == 0) ? disp_lq_room : disp_sq_room, t);
+          free -= at_least(held - minimum, 0);
+          if (room > at_least(minimum - held, 0)) offered++;
+        end
+        if (free > 0 && free < 4 && offered == NAS_THREADS) stat_both_last[q]++;
+        if (free % 2 == 1 && free < 4 && offered == 1) stat_odd_split[q]++;
+      end
 
       for (int s = 0; s < DISP_SLOTS; s++) begin
         if (disp_resp_valid[s] != resp_valid_exp[s]) fail("response valid mismatch");
@@ -525,6 +805,7 @@ module tb_nas_alloc;
         int  base_lq  [NAS_THREADS];
         int  base_sq  [NAS_THREADS];
         int  sq_before[NAS_THREADS];
+        bit  blocked  [NAS_THREADS];
         for (int t = 0; t < NAS_THREADS; t++) begin
           use_load[t]  = 0;
           use_store[t] = 0;
@@ -613,16 +894,16 @@ module tb_nas_alloc;
           resp_sq_exp[s]    = sq_taken[s];
         end
 
-        // ready for the next cycle, from the occupancy after this cycle's
-        // allocations and before its frees
+        // ready and room for the next cycle, from the occupancy after this
+        // cycle's allocations and before its frees
         for (int t = 0; t < NAS_THREADS; t++) begin
-          int o;
-          o = 1 - t;
-          ready_pred[t] =
-              fits_two(base_lq[t] + use_load[t], base_lq[o] + use_load[o], LQ_ENTRIES, LQ_MIN) &&
-              fits_two(base_sq[t] + use_store[t], base_sq[o] + use_store[o], SQ_ENTRIES, SQ_MIN) &&
-              !pred_hold_req && !(flush_valid && flush_thread == t);
+          ready_pred[t] = !pred_hold_req && !(flush_valid && flush_thread == t) &&
+              !pred_train_pending[t] && !sq_flush_busy[t];
+          blocked[t] = !ready_pred[t];
         end
+        predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1]);
+        predict_room(1, base_sq[0] + use_store[0], base_sq[1] + use_store[1], blocked[0],
+                     blocked[1]);
         for (int t = 0; t < NAS_THREADS; t++) begin
           load_tail[t]  = (load_tail[t] + use_load[t]) & 8'h7f;
           store_tail[t] = (store_tail[t] + use_store[t]) & 8'h7f;
@@ -700,9 +981,11 @@ module tb_nas_alloc;
         end
         if (c0 > stat_pool_max[0]) stat_pool_max[0] = c0;
         if (c1 > stat_pool_max[1]) stat_pool_max[1] = c1;
-        if (phase == 1 && c0 >= LQ_ENTRIES - LQ_MIN - 2 && c1 >= LQ_MIN - 1) stat_min_reached++;
       end
     end
+
+    // the last round settles at the end of the run
+    check_round(PHASE_EMPTY);
 
     // -------------------------------------------------------------------------
     // Summary
@@ -711,10 +994,15 @@ module tb_nas_alloc;
              stat_loads, stat_stores, stat_lq_commits, stat_sq_commits, stat_drains);
     $display("flushes %0d lq kills %0d sq kills %0d parity even %0d odd %0d",
              stat_flushes, stat_lq_kills, stat_sq_kills, stat_parity[0], stat_parity[1]);
-    $display("max LQ held thread0 %0d thread1 %0d, cycles at share limit with other at min %0d",
-             stat_pool_max[0], stat_pool_max[1], stat_min_reached);
+    $display("max LQ held thread0 %0d thread1 %0d, training holds %0d, flush-busy cycles %0d",
+             stat_pool_max[0], stat_pool_max[1], stat_train, stat_busy);
+    $display("last pool entries offered to both threads: LQ %0d SQ %0d cycles, odd entry split: LQ %0d SQ %0d cycles",
+             stat_both_last[0], stat_both_last[1], stat_odd_split[0], stat_odd_split[1]);
+    $display("directed rounds settled %0d of %0d", stat_rounds, ROUNDS);
     if (stat_flushes == 0 || stat_lq_kills == 0 || stat_sq_kills == 0 || stat_drains == 0 ||
-        stat_pool_max[0] < LQ_ENTRIES - LQ_MIN - 2 || stat_min_reached == 0) begin
+        stat_pool_max[0] < LQ_MAX || stat_pool_max[1] < LQ_MAX || stat_train == 0 ||
+        stat_busy == 0 || stat_both_last[0] == 0 || stat_both_last[1] == 0 ||
+        stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_rounds != ROUNDS) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin
