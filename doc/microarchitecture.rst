@@ -143,11 +143,9 @@ Signal                        Meaning
                               ``pred_hold_req`` held both threads' ready low
 ============================  ===============================================
 
-Ready is a flop per thread. It is high only when the thread can take two more
-loads and two more stores within its share (Section 5), so any two ops
-accepted in one cycle fit. It is low in the cycle after a flush of the
-thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
-thread is low. LR, SC, AMO and FENCE take no LQ or SQ entry in this release.
+Ready and room are flops per thread (Section 5). Room limits the loads and
+stores that dispatch presents, and ready does not depend on queue space. LR,
+SC, AMO and FENCE take no LQ or SQ entry in this release.
 
 Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
 oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
@@ -301,11 +299,93 @@ two more such ops.
 =============
 
 Each thread is guaranteed 16 LQ and 12 SQ entries, and the remaining 32 LQ
-and 24 SQ entries form a shared pool. A thread may take an entry while its
-count is below its minimum, or while the pool has room beyond the other
-thread's unused minimum. The pool check is done for two entries in advance,
-so ready stays a flop. LQ entries are taken so that each thread alternates
-index parity, which balances the two pipes.
+and 24 SQ entries form a shared pool, so a thread holds at most 48 LQ and 36
+SQ entries. Free entries are kept as one bit per entry, and per thread a count
+and a ring from tag to entry. LQ entries are taken so that each thread
+alternates index parity, which balances the two pipes.
+
+5.1 Dispatch room
+-----------------
+
+Room is computed for both threads together by one ``nas_alloc_room`` per
+queue and is held in flops that drive ``disp_lq_room`` and ``disp_sq_room``
+(codes 0, 1 and 2, ``ROOM_NONE``, ``ROOM_ONE`` and ``ROOM_TWO``). The flops
+are loaded from each thread's count after the allocations of the cycle.
+Commits, drains and kills of the same cycle are left out, so room can lag the
+free entries by one cycle but never offers an entry that is not free.
+
+The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
+pool ``P`` (32 or 24) and count ``c[t]`` of thread ``t`` after the cycle's
+allocations.
+
+=============  ==============================================================
+Quantity       Value
+=============  ==============================================================
+``u[t]``       Unused minimum, ``max(M - c[t], 0)``
+``F``          Free pool, ``P - max(c[0] - M, 0) - max(c[1] - M, 0)``
+``own[t]``     ``min(u[t], 2)``, or 0 when the thread is blocked
+``lack[t]``    ``2 - own[t]``, or 0 when the thread is blocked
+``room[t]``    ``own[t] + pool[t]``
+=============  ==============================================================
+
+The pool part ``pool[t]`` is chosen by the first rule of the following table
+that applies, with ``H`` equal to ``F`` divided by two and rounded down.
+
+======================================  =======================================
+Case                                    Pool part
+======================================  =======================================
+``lack[0] + lack[1] <= F``              ``pool[t] = lack[t]``
+``lack[t] <= H`` for one thread ``t``   ``pool[t] = lack[t]``, and the other
+                                        thread gets ``F - lack[t]``
+Both lack more than ``H``               ``H`` each, and when ``F`` is odd the
+                                        thread named by the turn flop gets one
+                                        more and the turn flips
+======================================  =======================================
+
+The pool parts never add up to more than ``F``, so ops that both threads
+present within their rooms always fit, and neither thread takes the other's
+unused minimum. Each queue has one turn flop, so the odd entry of a short
+pool alternates between the threads from one split to the next. A thread
+alone is offered pool entries until it holds 48 LQ and 36 SQ entries, and a
+thread below its minimum is offered its own entries whatever the other
+holds. The flops see the late dispatch and flush inputs only as each thread's
+allocation count (zero to two). The unused minimum, capped at four, and the
+free pool, capped at six, are prepared from the count flops.
+
+5.2 Ready
+---------
+
+A thread is blocked for a cycle when its ready flop is low in that cycle.
+A blocked thread is offered no room, and its share of a short pool goes to
+the other thread. Ready is lowered as the following table gives.
+
+=============================  ================================================
+Cause                          Ready of thread ``t`` is low
+=============================  ================================================
+Flush of ``t`` on the port     In the next cycle (through the flop)
+``pred_hold_req``              In the next cycle, both threads
+``pred_train_pending[t]``      In every cycle after one in which it is high
+``sq_flush_busy[t]``           While it is high and in the next cycle, room
+                               included
+``amo_disp_ready[t]`` low      In the same cycle, room not included
+=============================  ================================================
+
+``sq_flush_busy`` and ``amo_disp_ready`` come from flops in ``nas_sq`` and
+``nas_amo`` and gate the outputs behind the ready and room flops.
+``pred_train_pending`` is driven by the predictor's training order. It has no
+source in this release and is tied low at the top.
+
+5.3 Flush reclamation
+---------------------
+
+In the cycle after the flush (``alloc_flush_f1``) the kill vectors of the LQ
+and SQ are counted by adder trees (``nas_alloc_count``). The counts are
+subtracted from the thread's count and tail tag, and the killed entries
+return to the free lists at the end of the cycle. The flushed thread takes no
+entry in that cycle because its ready flop is low, so a kill and an
+allocation never meet in one thread. Room for the cycle after it still counts
+the killed entries, so they are offered again two cycles after the flush
+port.
 
 6. Ordering
 ===========
