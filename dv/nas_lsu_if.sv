@@ -25,6 +25,8 @@ interface nas_lsu_if;
   logic [7:0]   disp_fence_pred;
   logic [7:0]   disp_fence_succ;
   logic [1:0]   disp_ready;
+  logic [3:0]   disp_lq_room;
+  logic [3:0]   disp_sq_room;
   logic [1:0]   disp_resp_valid;
   logic [11:0]  disp_resp_lq_idx;
   logic [11:0]  disp_resp_sq_idx;

@@ -331,7 +331,6 @@
     bit same_pcs;
     // dispatch and operands
     int pct_disp;
-    int pct_disp_unready;
     int ld_delay_max;
     int st_addr_delay_max;
     int st_data_delay_max;
@@ -376,7 +375,6 @@
       gap_max           = 2;
       same_pcs          = 1'b0;
       pct_disp          = 80;
-      pct_disp_unready  = 10;
       ld_delay_max      = 6;
       st_addr_delay_max = 10;
       st_data_delay_max = 10;

@@ -83,7 +83,6 @@
       knobs.pct_dr_ready     = 100;
       knobs.pct_commit       = 100;
       knobs.pct_disp         = 100;
-      knobs.pct_disp_unready = 0;
       knobs.pct_answer_older = 0;
       knobs.permille_inv     = 0;
       knobs.permille_flush   = 0;

@@ -481,11 +481,9 @@
         "flush_dispatch": begin
           knobs.pct_disp       = 100;
           knobs.permille_flush = 150;
-          knobs.pct_disp_unready = 0;
         end
         "queue_full": begin
           knobs.pct_disp         = 100;
-          knobs.pct_disp_unready = 100;
           knobs.gap_max          = 1;
           knobs.poll_sq_cmp      = 1'b0;
         end

@@ -34,11 +34,24 @@
     // dispatch
     nas_op             drv_op[SLOTS];
     nas_inst           acc_prev[SLOTS];
+    int                disp_max[THREADS];
+    longint            first_ready_cycle;
+
+    // entries as the room ports must count them
+    nas_inst           holders[$];
+    longint            last_take;
+    longint            last_return;
+    int                held_lq[THREADS];
+    int                held_sq[THREADS];
+    int                room_lq[THREADS];
+    int                room_sq[THREADS];
 
     // operand deliveries
     nas_inst           ld_wait[$];
     nas_inst           st_wait[$];
     nas_inst           sd_wait[$];
+    bit                operands_in_order;
+    int                data_from[THREADS][int];
 
     // ROB port driven this cycle
     bit                drv_flush;
@@ -101,9 +114,18 @@
         hold_commit[t]       = 1'b0;
         withhold[t]          = 1'b0;
         disp_limit[t]        = 1 << 30;
+        disp_max[t]          = SLOTS;
+        data_from[t].delete();
+        held_lq[t]           = 0;
+        held_sq[t]           = 0;
       end
       spread_stale       = 1'b0;
       first_slot_thread0 = 1'b0;
+      first_ready_cycle  = -1;
+      operands_in_order  = 1'b0;
+      holders.delete();
+      last_take          = -1;
+      last_return        = -1;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         lq_owner[i] = null;
         lq_hist[i].delete();
@@ -167,9 +189,40 @@
     // =========================================================================
     // Dispatch
     // =========================================================================
+    // Room code of a thread: 0 none, 1 one, 2 two or more
+    function int room_code(bit [3:0] field, int t);
+      bit [1:0] r;
+      r = field[2*t+:2];
+      if ($isunknown(r)) return 0;
+      return r > 2'd2 ? 2 : int'(r);
+    endfunction
+
+    // The next op of a thread fits the room left in this cycle
+    function bit can_present(int t, int tp, int lq_left, int sq_left, int sent);
+      nas_op op;
+      if (sent >= disp_max[t] || vif.disp_ready[t] !== 1'b1) return 1'b0;
+      if (tp >= disp_limit[t] || tp >= prog[t].size()) return 1'b0;
+      op = prog[t][tp];
+      if (!window_ok(t, op)) return 1'b0;
+      if (op.kind == KIND_LOAD && lq_left == 0) return 1'b0;
+      if (op.kind == KIND_STORE && sq_left == 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Ops are presented only to a thread whose ready is high, and never more
+    // loads or stores of a thread than its room.
     function void drive_dispatch();
       int tp[THREADS];
-      for (int t = 0; t < THREADS; t++) tp[t] = disp_ptr[t];
+      int lq_left[THREADS];
+      int sq_left[THREADS];
+      int sent[THREADS];
+      for (int t = 0; t < THREADS; t++) begin
+        tp[t]      = disp_ptr[t];
+        lq_left[t] = room_code(vif.disp_lq_room, t);
+        sq_left[t] = room_code(vif.disp_sq_room, t);
+        sent[t]    = 0;
+      end
+      if (first_slot_thread0) first_ready_cycle = cycle;
       vif.disp_valid      = '0;
       vif.disp_thread     = 2'($urandom());
       vif.disp_kind       = 6'($urandom());
@@ -189,14 +242,15 @@
         drv_op[s] = null;
         if (!pct(knobs.pct_disp) && !(s == 0 && first_slot_thread0)) continue;
         for (int u = 0; u < THREADS; u++)
-          if (tp[u] < disp_limit[u] && tp[u] < prog[u].size() && window_ok(u, prog[u][tp[u]]))
-            choices.push_back(u);
+          if (can_present(u, tp[u], lq_left[u], sq_left[u], sent[u])) choices.push_back(u);
         if (choices.size() == 0) continue;
         t = choices[$urandom_range(choices.size() - 1, 0)];
-        if (s == 0 && first_slot_thread0 && tp[0] < prog[0].size()) t = 0;
-        if (vif.disp_ready[t] !== 1'b1 && !pct(knobs.pct_disp_unready)) continue;
+        if (s == 0 && first_slot_thread0 && choices[0] == 0) t = 0;
         op = prog[t][tp[t]];
         tp[t]++;
+        sent[t]++;
+        if (op.kind == KIND_LOAD) lq_left[t]--;
+        if (op.kind == KIND_STORE) sq_left[t]--;
         drv_op[s]                  = op;
         vif.disp_valid[s]          = 1'b1;
         vif.disp_thread[s]         = 1'(t);
@@ -243,9 +297,73 @@
       return longint'(draw(0, max));
     endfunction
 
+    // =========================================================================
+    // Room
+    // =========================================================================
+    // An entry counts against room from the cycle after its acceptance
+    // through the cycle of the load's commit, of the store's drain ack, or
+    // the cycle after its flush.
+    function bit holds_for_room(nas_inst x, longint c);
+      if (x.flushed) return c < x.flush_cycle + 2;
+      if (x.is_load() && x.committed) return c <= x.commit_cycle;
+      if (x.is_store() && x.acked) return c <= x.ack_cycle;
+      return 1'b1;
+    endfunction
+
+    // Room of a thread whose ready is low offers nothing and is not checked.
+    function void check_room_queue(string name, bit [3:0] field, int entries, int least,
+                                   input int held[THREADS], output int room[THREADS]);
+      int unused[THREADS];
+      int pool;
+      int free_beyond;
+      if ($isunknown(field)) begin
+        fail($sformatf("disp_%s_room is unknown", name));
+        return;
+      end
+      pool        = 0;
+      free_beyond = entries;
+      for (int t = 0; t < THREADS; t++) begin
+        free_beyond -= held[t] > least ? held[t] : least;
+        unused[t] = held[t] < least ? least - held[t] : 0;
+        room[t]   = int'(field[2*t+:2]);
+        if (room[t] == 3) fail($sformatf("disp_%s_room[%0d] carries code 3", name, t));
+        if (vif.disp_ready[t] === 1'b1 && room[t] > unused[t]) pool += room[t] - unused[t];
+      end
+      if (free_beyond > 0 && free_beyond < 4 && vif.disp_ready === 2'b11)
+        stats.bump($sformatf("room_%s_short_pool", name));
+      if (pool > free_beyond)
+        fail($sformatf("%s room %0d and %0d with thread 0 holding %0d and thread 1 holding %0d offers %0d pool entries, %0d are free",
+                       name, room[0], room[1], held[0], held[1], pool,
+                       free_beyond > 0 ? free_beyond : 0));
+      if (cycle == first_ready_cycle)
+        for (int t = 0; t < THREADS; t++)
+          if (room[t] != 2)
+            fail($sformatf("disp_%s_room[%0d] is %0d in the first ready cycle after reset, expected 2",
+                           name, t, room[t]));
+    endfunction
+
+    function void check_room();
+      for (int t = 0; t < THREADS; t++) begin
+        held_lq[t] = 0;
+        held_sq[t] = 0;
+      end
+      for (int i = holders.size() - 1; i >= 0; i--) begin
+        nas_inst x;
+        x = holders[i];
+        if (!holds_for_room(x, cycle)) begin
+          if (cycle > last_return) last_return = cycle;
+          holders.delete(i);
+        end else if (x.is_load()) held_lq[x.op.thread]++;
+        else held_sq[x.op.thread]++;
+      end
+      check_room_queue("lq", vif.disp_lq_room, LQ_ENTRIES, LQ_MIN, held_lq, room_lq);
+      check_room_queue("sq", vif.disp_sq_room, SQ_ENTRIES, SQ_MIN, held_sq, room_sq);
+    endfunction
+
     function void sample_dispatch();
       bit any;
       any = 1'b0;
+      check_room();
       for (int t = 0; t < THREADS; t++)
         if (ready_low_at[t] == cycle && vif.disp_ready[t] === 1'b1)
           fail($sformatf("disp_ready[%0d] is high in the cycle after a flush of thread %0d", t, t));
@@ -305,6 +423,7 @@
             x.data_due     = cycle + 1 + pick_delay(x.op.data_delay, knobs.st_data_delay_max);
             sd_wait.push_back(x);
           end
+          if (x.is_store() && data_from[t].exists(x.op.index)) x.data_due = NEVER;
           if (withhold[t]) begin
             x.op_due   = NEVER;
             x.data_due = NEVER;
@@ -352,6 +471,10 @@
         end
         disp_ptr[t] = op.index + 1;
         acc_prev[s] = x;
+        if (op.is_mem()) begin
+          holders.push_back(x);
+          last_take = cycle;
+        end
         log($sformatf("accept %s", x.describe()));
         stats.bump($sformatf("disp_%s", kind_name(op.kind)));
       end
@@ -417,7 +540,7 @@
         if (!pending) q.delete(i);
       end
       foreach (q[i]) if ((data ? q[i].data_due : q[i].op_due) <= cycle) order.push_back(i);
-      order.shuffle();
+      if (!operands_in_order) order.shuffle();
       foreach (order[k]) begin
         nas_inst x;
         bit      clash;
@@ -719,6 +842,24 @@
         if (x.wb_req.at <= x.op_cycle)
           fail($sformatf("%s wrote back from an L1 request made before its operands arrived",
                          x.describe()));
+      end
+      release_dependent_data();
+    endfunction
+
+    // Store data that a test ties to an older load of the thread is sent in
+    // the cycle after that load's latest writeback, as an ALU op between them
+    // would deliver it.
+    function void release_dependent_data();
+      foreach (sd_wait[i]) begin
+        nas_inst x;
+        nas_inst p;
+        int      t;
+        x = sd_wait[i];
+        t = x.op.thread;
+        if (!x.data_pending || x.flushed || x.data_due != NEVER) continue;
+        if (!data_from[t].exists(x.op.index)) continue;
+        p = prog[t][data_from[t][x.op.index]].last_inst;
+        if (p != null && !p.flushed && p.wb_done) x.data_due = p.wb_cycle + 1;
       end
     endfunction
 

@@ -35,6 +35,8 @@ module tb;
       .disp_fence_pred  (bus.disp_fence_pred),
       .disp_fence_succ  (bus.disp_fence_succ),
       .disp_ready       (bus.disp_ready),
+      .disp_lq_room     (bus.disp_lq_room),
+      .disp_sq_room     (bus.disp_sq_room),
       .disp_resp_valid  (bus.disp_resp_valid),
       .disp_resp_lq_idx (bus.disp_resp_lq_idx),
       .disp_resp_sq_idx (bus.disp_resp_sq_idx),
