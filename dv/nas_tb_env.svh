@@ -3,6 +3,7 @@
 // =============================================================================
 
   typedef class nas_directed;
+  typedef class nas_threads;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -20,9 +21,11 @@
     nas_rob            rob;
     nas_regs           regs;
     nas_directed       dir;
+    nas_threads        thr;
 
     string             test;
     bit                directed;
+    bit                threads_test;
     int                seed;
     bit                finished;
 
@@ -72,6 +75,7 @@
       rob   = new(v, knobs, stats, l1, rf);
       regs  = new(v, knobs, stats);
       dir   = new(this);
+      thr   = new(this);
     endfunction
 
     // =========================================================================
@@ -548,6 +552,9 @@
           if (dir.handles(test)) begin
             directed = 1'b1;
             dir.setup(test);
+          end else if (thr.handles(test)) begin
+            threads_test = 1'b1;
+            thr.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -608,6 +615,7 @@
         end
         default: begin
           if (directed) dir.build();
+          else if (threads_test) thr.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -762,6 +770,7 @@
 
     function void script_early();
       if (directed) dir.early();
+      if (threads_test) thr.early();
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
           rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
@@ -773,6 +782,7 @@
     function void script_sample();
       run_checks();
       if (directed) dir.sample();
+      if (threads_test) thr.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -914,6 +924,7 @@
       if (assert_at.size() != 0) return 1'b0;
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
       if (directed && !dir.finished) return 1'b0;
+      if (threads_test && !thr.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -929,13 +940,14 @@
                                       vif.ordf_valid !== 2'b00))
             fail("load, drain or ordering-flush request with no op left");
           if (cycle - end_at > 40) begin
-            end_state    = probe_enable ? 2 : 3;
+            end_state    = probe_enable ? 2 : 5;
             probe_stage  = 0;
             phase_at     = cycle + 1;
             stable_since = cycle;
           end
         end
         2: probe();
+        5: if (thr.sweep()) end_state = 3;
         3: if (regs.idle()) begin
           for (int a = 'h10; a < 'h50; a += 8) void'(regs.write(8'(a), rand64()));
           void'(regs.write(8'h58, rand64()));
@@ -960,7 +972,7 @@
       int n;
       bit load;
       if (probe_stage >= 4) begin
-        end_state = 3;
+        end_state = 5;
         return;
       end
       t    = probe_stage / 2;
@@ -1097,6 +1109,7 @@
         end
       end
       if (directed) dir.requirements();
+      if (threads_test) thr.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

@@ -1,0 +1,762 @@
+// =============================================================================
+// nas_tb_threads.svh : queue sharing, fairness and throughput tests
+// =============================================================================
+
+  // ===========================================================================
+  // Queue sharing and throughput tests, and the entry sweep after every run
+  // ===========================================================================
+  class nas_threads;
+    nas_env            env;
+    virtual nas_lsu_if vif;
+    nas_knobs          knobs;
+    nas_stats          stats;
+    nas_l1             l1;
+    nas_rob            rob;
+
+    string             test;
+    bit                finished;
+    int                stage;
+    longint            stage_at;
+    int                episode;
+    int                word_next[THREADS];
+    int                pc_next[THREADS];
+    int                miss_next[THREADS];
+
+    // pool corner
+    int                fill_rate;
+    int                low_thread;
+    int                high_thread;
+    bit                contest_store;
+    int                fill_end[THREADS];
+    int                round;
+    int                round_kind;
+    longint            round_due;
+    nas_inst           released[$];
+    int                held_before[THREADS];
+    bit                contest;
+    int                wins[THREADS];
+    int                contests;
+    string             win_order;
+    longint            episode_at;
+    longint            fill_cycles[8];
+
+    // fairness
+    int                store_thread;
+    int                load_thread;
+    longint            window_start;
+    longint            window_end;
+    longint            loads_done;
+    real               alone_rate[THREADS];
+    real               shared_rate[THREADS];
+    bit                measured[THREADS];
+    int                share_min[THREADS];
+    longint            share_sum[THREADS];
+    longint            share_cycles[THREADS];
+
+    // store stream and loop
+    longint            cmpl_at[$];
+    longint            cmt_at[$];
+    real               cmpl_rate[THREADS];
+    real               cmt_rate[THREADS];
+    real               loop_rate[2];
+    int                loop_iterations;
+
+    // end-of-run sweep
+    int                sweep_stage;
+    longint            sweep_at;
+    int                sweep_first[THREADS];
+
+    function new(nas_env e);
+      env   = e;
+      vif   = e.vif;
+      knobs = e.knobs;
+      stats = e.stats;
+      l1    = e.l1;
+      rob   = e.rob;
+    endfunction
+
+    function bit handles(string name);
+      return name inside {"pool_corner", "fairness_store_miss", "store_stream", "ld_st_loop"};
+    endfunction
+
+    // =========================================================================
+    // Setup
+    // =========================================================================
+    function void setup(string name);
+      test                 = name;
+      knobs.pct_ld_replay  = 0;
+      knobs.pct_present    = 100;
+      knobs.pct_dr_retry   = 0;
+      knobs.pct_dr_ready   = 100;
+      knobs.pct_commit     = 100;
+      knobs.pct_disp       = 100;
+      knobs.permille_inv   = 0;
+      knobs.permille_flush = 0;
+      knobs.pct_late       = 0;
+      if (test == "fairness_store_miss") begin
+        knobs.fill_delay_min = 150;
+        knobs.fill_delay_max = 200;
+      end
+      loop_iterations = 150;
+    endfunction
+
+    function void build();
+      finished  = 1'b0;
+      stage     = 0;
+      stage_at  = cycle;
+      episode   = 0;
+      contests  = 0;
+      win_order = "";
+      for (int t = 0; t < THREADS; t++) begin
+        word_next[t] = 0;
+        pc_next[t]   = 0;
+        miss_next[t] = 0;
+        wins[t]      = 0;
+        measured[t]  = 1'b0;
+      end
+    endfunction
+
+    // =========================================================================
+    // Programs
+    // =========================================================================
+    // Loads read one region and stores write another, so no load of these
+    // tests depends on a store unless the test says so.
+    function bit [63:0] load_word(int t, int i);
+      return 64'h0031_4150_0002_4000 + 64'(t) * 64'h1_0000 + 64'(i % 1024) * 8;
+    endfunction
+
+    function bit [63:0] store_word(int t, int i);
+      return 64'h0031_4150_0002_8000 + 64'(t) * 64'h1_0000 + 64'(i % 1024) * 8;
+    endfunction
+
+    // A line of its own for every store, marked absent in the L1
+    function bit [63:0] missing_line(int t);
+      bit [63:0] a;
+      a = 64'h0052_0000_0000_0000 + 64'(t) * 64'h1_0000_0000 + 64'(miss_next[t]) * 64;
+      miss_next[t]++;
+      l1.force_absent(a[55:6]);
+      return a;
+    endfunction
+
+    function bit [63:0] next_pc(int t);
+      pc_next[t]++;
+      return env.pc_base[t] + 64'h2_0000 + 64'(pc_next[t] % 4096) * 4;
+    endfunction
+
+    function nas_op put(int t, bit [2:0] kind, bit [63:0] addr, bit [63:0] pc,
+                        bit [63:0] data = 64'h0, int gap = 1);
+      nas_op op;
+      op = rob.add_op(t, kind, 2'd3, 1'b0, addr, data == 64'h0 ? rand64() : data, pc, gap);
+      op.op_delay   = 0;
+      op.data_delay = 0;
+      return op;
+    endfunction
+
+    // Loads and stores of one thread in random order
+    function void add_mix(int t, int loads, int stores);
+      bit [2:0] kinds[$];
+      for (int i = 0; i < loads; i++) kinds.push_back(KIND_LOAD);
+      for (int i = 0; i < stores; i++) kinds.push_back(KIND_STORE);
+      kinds.shuffle();
+      foreach (kinds[i]) begin
+        word_next[t]++;
+        void'(put(t, kinds[i], kinds[i] == KIND_LOAD ? load_word(t, word_next[t])
+                                                     : store_word(t, word_next[t]), next_pc(t)));
+      end
+    endfunction
+
+    // A loop body of eight loads walking an array and two stores to another,
+    // at the same PCs in every iteration
+    function void add_load_stream(int t, int iterations);
+      for (int it = 0; it < iterations; it++)
+        for (int i = 0; i < 10; i++) begin
+          bit [63:0] pc;
+          pc = env.pc_base[t] + 64'h3_0000 + 64'(i) * 4;
+          if (i == 3 || i == 7) void'(put(t, KIND_STORE, store_word(t, 2 * it + i / 4), pc));
+          else void'(put(t, KIND_LOAD, load_word(t, 8 * it + i), pc));
+        end
+    endfunction
+
+    function void truncate(int t);
+      while (rob.prog[t].size() > rob.disp_ptr[t]) void'(rob.prog[t].pop_back());
+      if (rob.prog[t].size() != 0) rob.last_tag[t] = rob.prog[t][rob.prog[t].size()-1].tag;
+    endfunction
+
+    function bit quiet();
+      for (int t = 0; t < THREADS; t++)
+        if (!rob.thread_done(t) || !l1.drained(t) || rob.answer_wait[t]) return 1'b0;
+      return l1.idle();
+    endfunction
+
+    function void next_stage();
+      stage++;
+      stage_at = cycle;
+    endfunction
+
+    function void stop(string msg);
+      fail(msg);
+      stage    = 100;
+      finished = 1'b1;
+    endfunction
+
+    function bit committed_now(nas_inst x);
+      return x != null && x.committed && x.commit_cycle == cycle;
+    endfunction
+
+    // Sends the withheld operands of one op.
+    function void release_inst(nas_inst x, int delay);
+      if (x.op_pending) x.op_due = cycle + 1 + longint'(delay);
+      if (x.is_store() && x.data_pending) x.data_due = cycle + 1 + longint'(delay);
+      released.push_back(x);
+    endfunction
+
+    function bit released_done();
+      foreach (released[i]) begin
+        nas_inst x;
+        x = released[i];
+        if (x.flushed) continue;
+        if (x.is_load() && !x.committed) return 1'b0;
+        if (x.is_store() && !x.acked) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // =========================================================================
+    // Cycle hooks
+    // =========================================================================
+    function void early();
+      if (test == "pool_corner" && stage == 4 && cycle == round_due) pool_act();
+    endfunction
+
+    function void sample();
+      if (finished) return;
+      case (test)
+        "pool_corner":         pool_sample();
+        "fairness_store_miss": fairness_sample();
+        "store_stream":        stream_sample();
+        "ld_st_loop":          loop_sample();
+        default: ;
+      endcase
+    endfunction
+
+    // =========================================================================
+    // Pool corner
+    // =========================================================================
+    // Eight episodes: each thread in turn holds its minimum while the other
+    // takes the whole pool, one or two ops a cycle per thread, and the last
+    // pool entries are then fought over in the LQ or the SQ.
+    function void pool_begin();
+      int base_low;
+      fill_rate     = episode < 4 ? 1 : 2;
+      low_thread    = episode % 2;
+      high_thread   = 1 - low_thread;
+      contest_store = (episode / 2) % 2 == 1;
+      for (int t = 0; t < THREADS; t++) begin
+        rob.withhold[t] = 1'b1;
+        rob.disp_max[t] = fill_rate;
+      end
+      add_mix(high_thread, LQ_THREAD_MAX, SQ_THREAD_MAX);
+      fill_end[high_thread] = rob.prog[high_thread].size();
+      base_low = rob.prog[low_thread].size();
+      add_mix(low_thread, LQ_MIN, SQ_MIN);
+      fill_end[low_thread] = rob.prog[low_thread].size();
+      for (int t = 0; t < THREADS; t++)
+        add_mix(t, contest_store ? 0 : 16, contest_store ? 16 : 0);
+      rob.disp_limit[high_thread] = fill_end[high_thread];
+      rob.disp_limit[low_thread]  = base_low;
+      round      = 0;
+      episode_at = cycle;
+      next_stage();
+    endfunction
+
+    function void pool_sample();
+      case (stage)
+        0: if (quiet()) pool_begin();
+        // the thread at its minimum starts so that both end together
+        1: begin
+          if (rob.disp_ptr[high_thread] >= fill_end[high_thread] - LQ_MIN - SQ_MIN) begin
+            rob.disp_limit[low_thread] = fill_end[low_thread];
+            next_stage();
+          end else if (cycle - stage_at > 600)
+            stop($sformatf("thread %0d dispatched %0d of %0d ops in 600 cycles with the queues nearly empty",
+                           high_thread, rob.disp_ptr[high_thread], fill_end[high_thread]));
+        end
+        2: if (cycle - rob.last_take > 30) pool_check_fill();
+        3: if (cycle - stage_at >= 20) begin
+          if (rob.last_take >= stage_at)
+            stop($sformatf("an op was accepted while thread %0d held its minimum and thread %0d its maximum",
+                           low_thread, high_thread));
+          else pool_plan();
+        end
+        5: if (released_done() && cycle - rob.last_take > 20 && cycle - rob.last_return > 20 &&
+               cycle - round_due > 20)
+          pool_settle();
+        6: if (quiet()) begin
+          episode++;
+          stage = 0;
+          if (episode == 8) finished = 1'b1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void pool_check_fill();
+      int want_lq[THREADS];
+      int want_sq[THREADS];
+      want_lq[low_thread]  = LQ_MIN;
+      want_sq[low_thread]  = SQ_MIN;
+      want_lq[high_thread] = LQ_THREAD_MAX;
+      want_sq[high_thread] = SQ_THREAD_MAX;
+      for (int t = 0; t < THREADS; t++)
+        if (rob.held_lq[t] != want_lq[t] || rob.held_sq[t] != want_sq[t] ||
+            rob.disp_ptr[t] != fill_end[t]) begin
+          stop($sformatf("episode %0d (%0d ops a cycle): thread %0d holds %0d LQ and %0d SQ entries, thread %0d holds %0d and %0d; expected %0d and %0d (minimum) with %0d and %0d (maximum)",
+                         episode, fill_rate, low_thread, rob.held_lq[low_thread],
+                         rob.held_sq[low_thread], high_thread, rob.held_lq[high_thread],
+                         rob.held_sq[high_thread], LQ_MIN, SQ_MIN, LQ_THREAD_MAX,
+                         SQ_THREAD_MAX));
+          return;
+        end
+      fill_cycles[episode] = rob.last_take - episode_at;
+      stats.bump("pool_corner_filled");
+      for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 1 << 30;
+      next_stage();
+    endfunction
+
+    // Rounds: 0 frees one pool entry of the contested queue by commits of the
+    // thread that holds the pool, 1 flushes one to three of a thread's
+    // youngest ops, 2 commits the oldest op of the thread at its minimum as
+    // well as round 0 does.
+    function void pool_plan();
+      round_kind = round % 3;
+      round_due  = cycle + 1 + longint'(draw(0, 3));
+      released.delete();
+      stage = 4;
+    endfunction
+
+    function void pool_act();
+      bit [2:0] want;
+      want = contest_store ? KIND_STORE : KIND_LOAD;
+      for (int t = 0; t < THREADS; t++)
+        held_before[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+      contest = 1'b0;
+      case (round_kind)
+        1: begin
+          int t;
+          int k;
+          t = (round / 3) % 2 == 0 ? high_thread : low_thread;
+          k = 1 + (round / 2) % 3;
+          if (rob.rob[t].size() >= k) begin
+            rob.req_flush_thread = t;
+            rob.req_flush_tag    = rob.rob[t][rob.rob[t].size()-k].op.tag;
+            stats.bump("pool_corner_flush");
+          end
+        end
+        default: begin
+          if (round_kind == 2 && rob.rob[low_thread].size() != 0) begin
+            release_inst(rob.rob[low_thread][0], 0);
+            stats.bump("pool_corner_commit_minimum");
+          end
+          // up to and including the oldest op of the contested queue
+          for (int i = 0; i < rob.rob[high_thread].size(); i++) begin
+            release_inst(rob.rob[high_thread][i], 0);
+            if (rob.rob[high_thread][i].op.kind == want) break;
+          end
+          contest = round_kind == 0 && next_kind(low_thread) == want &&
+                    next_kind(high_thread) == want;
+        end
+      endcase
+      stage = 5;
+    endfunction
+
+    // Once nothing moves, no thread may wait for an entry of a queue that
+    // has one free for it.
+    function void pool_settle();
+      int after[THREADS];
+      for (int t = 0; t < THREADS; t++) begin
+        nas_op op;
+        int    held[THREADS];
+        int    least;
+        int    entries;
+        int    free_beyond;
+        int    unused;
+        after[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+        if (vif.disp_ready[t] !== 1'b1) begin
+          stop($sformatf("episode %0d round %0d: disp_ready[%0d] is low 20 cycles after the last flush, commit or acceptance",
+                         episode, round, t));
+          return;
+        end
+        if (rob.disp_ptr[t] >= rob.prog[t].size()) continue;
+        op = rob.prog[t][rob.disp_ptr[t]];
+        if (!rob.window_ok(t, op)) continue;
+        least   = op.kind == KIND_LOAD ? LQ_MIN : SQ_MIN;
+        entries = op.kind == KIND_LOAD ? LQ_ENTRIES : SQ_ENTRIES;
+        for (int u = 0; u < THREADS; u++)
+          held[u] = op.kind == KIND_LOAD ? rob.held_lq[u] : rob.held_sq[u];
+        free_beyond = entries;
+        for (int u = 0; u < THREADS; u++) free_beyond -= held[u] > least ? held[u] : least;
+        unused = held[t] < least ? least - held[t] : 0;
+        if (unused + free_beyond > 0) begin
+          stop($sformatf("episode %0d round %0d: thread %0d waits with its next %s while %0d entries are free to it (thread 0 holds %0d, thread 1 holds %0d, room %0d)",
+                         episode, round, t, kind_name(op.kind), unused + free_beyond, held[0],
+                         held[1], op.kind == KIND_LOAD ? rob.room_lq[t] : rob.room_sq[t]));
+          return;
+        end
+      end
+      if (contest) begin
+        int winner;
+        winner = -1;
+        if (after[low_thread] == held_before[low_thread] + 1) winner = low_thread;
+        else if (after[high_thread] == held_before[high_thread]) winner = high_thread;
+        if (winner >= 0) begin
+          contests++;
+          wins[winner]++;
+          win_order = {win_order, $sformatf("%0d", winner)};
+          stats.bump("pool_corner_contest");
+        end
+      end
+      round++;
+      if (round < 9) pool_plan();
+      else begin
+        for (int t = 0; t < THREADS; t++) begin
+          truncate(t);
+          rob.release_operands(t);
+          rob.disp_max[t] = SLOTS;
+        end
+        stage = 6;
+      end
+    endfunction
+
+    function bit [2:0] next_kind(int t);
+      if (rob.disp_ptr[t] >= rob.prog[t].size()) return KIND_FENCE;
+      return rob.prog[t][rob.disp_ptr[t]].kind;
+    endfunction
+
+    // =========================================================================
+    // Fairness
+    // =========================================================================
+    // For each pair of roles the load thread first runs alone, then again
+    // while the store thread holds its whole SQ share with stores whose
+    // lines miss and fill slowly.
+    function void fairness_sample();
+      int a;
+      int b;
+      a = store_thread;
+      b = load_thread;
+      case (stage)
+        0: if (quiet()) begin
+          store_thread = episode;
+          load_thread  = 1 - episode;
+          add_load_stream(load_thread, 150);
+          window_start = cycle;
+          loads_done   = 0;
+          next_stage();
+        end
+        1: begin
+          count_loads(b);
+          if (quiet()) begin
+            alone_rate[b] = real'(loads_done) / real'(window_end - window_start);
+            for (int i = 0; i < 90; i++)
+              void'(put(a, KIND_STORE, missing_line(a), next_pc(a)));
+            next_stage();
+          end
+        end
+        2: begin
+          if (rob.held_sq[a] >= SQ_THREAD_MAX) begin
+            add_load_stream(b, 150);
+            window_start    = cycle;
+            loads_done      = 0;
+            share_min[a]    = SQ_ENTRIES;
+            share_sum[a]    = 0;
+            share_cycles[a] = 0;
+            stats.bump("fairness_share_full");
+            next_stage();
+          end else if (cycle - stage_at > 800)
+            stop($sformatf("thread %0d holds %0d SQ entries after 800 cycles of stores to missing lines, not its share of %0d",
+                           a, rob.held_sq[a], SQ_THREAD_MAX));
+        end
+        3: begin
+          count_loads(b);
+          share_cycles[a]++;
+          share_sum[a] += longint'(rob.held_sq[a]);
+          if (rob.held_sq[a] < share_min[a]) share_min[a] = rob.held_sq[a];
+          if (rob.thread_done(b) && l1.drained(b)) begin
+            shared_rate[b] = real'(loads_done) / real'(window_end - window_start);
+            measured[b]    = 1'b1;
+            truncate(a);
+            knobs.fill_delay_min = 0;
+            knobs.fill_delay_max = 4;
+            next_stage();
+          end
+        end
+        4: if (quiet()) begin
+          knobs.fill_delay_min = 150;
+          knobs.fill_delay_max = 200;
+          episode++;
+          stage = 0;
+          if (episode == THREADS) finished = 1'b1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void count_loads(int t);
+      for (int s = 0; s < SLOTS; s++)
+        if (committed_now(rob.drv_cmt[s]) && rob.drv_cmt[s].op.thread == t &&
+            rob.drv_cmt[s].is_load()) begin
+          loads_done++;
+          window_end = cycle;
+        end
+    endfunction
+
+    // =========================================================================
+    // Store stream
+    // =========================================================================
+    // One thread sends only stores, whose address and data come in program
+    // order one a cycle from the cycle after dispatch.
+    function void stream_sample();
+      int t;
+      t = episode;
+      case (stage)
+        0: if (quiet()) begin
+          rob.operands_in_order = 1'b1;
+          for (int i = 0; i < 600; i++) void'(put(t, KIND_STORE, store_word(t, i), next_pc(t)));
+          cmpl_at.delete();
+          cmt_at.delete();
+          next_stage();
+        end
+        1: begin
+          if (vif.cmpl_valid === 1'b1 && vif.cmpl_thread === 1'(t) && vif.cmpl_trap === 1'b0)
+            cmpl_at.push_back(cycle);
+          for (int s = 0; s < SLOTS; s++)
+            if (committed_now(rob.drv_cmt[s]) && rob.drv_cmt[s].is_store())
+              cmt_at.push_back(cycle);
+          if (quiet()) begin
+            if (cmpl_at.size() != 600 || cmt_at.size() != 600) begin
+              stop($sformatf("store stream of thread %0d: %0d completions and %0d commits seen for 600 stores",
+                             t, cmpl_at.size(), cmt_at.size()));
+              return;
+            end
+            cmpl_rate[t] = 500.0 / real'(cmpl_at[550] - cmpl_at[50]);
+            cmt_rate[t]  = 500.0 / real'(cmt_at[550] - cmt_at[50]);
+            rob.operands_in_order = 1'b0;
+            episode++;
+            stage = 0;
+            if (episode == THREADS) finished = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // =========================================================================
+    // Load-store loop
+    // =========================================================================
+    // ld; sd; addi; addi; bne on one word: the load reads what the store of
+    // the previous iteration wrote, the store data follows the load's
+    // writeback by a cycle, and three ALU ops sit between iterations.
+    function void add_loop(int t, int iterations);
+      bit [63:0] a;
+      bit [63:0] pc;
+      bit [63:0] value;
+      a     = store_word(t, 900);
+      pc    = env.pc_base[t] + 64'h4_0000;
+      value = 64'h1000 * 64'(t + 1);
+      for (int i = 0; i < iterations; i++) begin
+        nas_op ld;
+        nas_op sd;
+        ld = put(t, KIND_LOAD, a, pc, 64'h0, i == 0 ? 1 : 4);
+        sd = put(t, KIND_STORE, a, pc + 64'd4, value + 64'(i) + 64'd1, 1);
+        rob.data_from[t][sd.index] = ld.index;
+      end
+    endfunction
+
+    function void loop_sample();
+      case (stage)
+        0: if (quiet()) begin
+          add_loop(0, loop_iterations);
+          if (episode == 1) add_loop(1, loop_iterations);
+          cmt_at.delete();
+          next_stage();
+        end
+        1: begin
+          for (int s = 0; s < SLOTS; s++)
+            if (committed_now(rob.drv_cmt[s])) cmt_at.push_back(cycle);
+          if (quiet()) begin
+            int first;
+            first = 40 * (episode + 1);
+            if (cmt_at.size() != 2 * loop_iterations * (episode + 1)) begin
+              stop($sformatf("load-store loop on %0d threads: %0d commits seen, expected %0d",
+                             episode + 1, cmt_at.size(), 2 * loop_iterations * (episode + 1)));
+              return;
+            end
+            loop_rate[episode] = real'(cmt_at.size() - 1 - first) /
+                                 real'(cmt_at[cmt_at.size()-1] - cmt_at[first]);
+            episode++;
+            stage = 0;
+            if (episode == 2) finished = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // =========================================================================
+    // Figures and scenario checks
+    // =========================================================================
+    function void requirements();
+      case (test)
+        "pool_corner": begin
+          $display("POOL   thread at its minimum (16 LQ, 12 SQ) with the other at its maximum (48 LQ, 36 SQ) reached in %0d of 8 episodes, fill cycles %0d %0d %0d %0d (one op a cycle) %0d %0d %0d %0d (two)",
+                   stats.get("pool_corner_filled"), fill_cycles[0], fill_cycles[1],
+                   fill_cycles[2], fill_cycles[3], fill_cycles[4], fill_cycles[5],
+                   fill_cycles[6], fill_cycles[7]);
+          $display("POOL   last pool entry contests %0d, won by thread 0 %0d times and thread 1 %0d times, in order %s",
+                   contests, wins[0], wins[1], win_order);
+          $display("POOL   room checked against the free entries in %0d LQ and %0d SQ cycles with 1 to 3 pool entries free and both threads ready",
+                   stats.get("room_lq_short_pool"), stats.get("room_sq_short_pool"));
+          if (stats.get("room_lq_short_pool") == 0 || stats.get("room_sq_short_pool") == 0)
+            fail("no cycle with 1 to 3 free pool entries in the LQ and in the SQ");
+          if (stats.get("pool_corner_filled") != 8)
+            fail($sformatf("%0d of 8 episodes reached the minimum and maximum",
+                           stats.get("pool_corner_filled")));
+          if (contests < 8)
+            fail($sformatf("only %0d contests for the last pool entry were decided", contests));
+          else if (wins[0] == 0 || wins[1] == 0)
+            fail($sformatf("the last pool entry went to thread %0d in all %0d contests",
+                           wins[0] == 0 ? 1 : 0, contests));
+        end
+        "fairness_store_miss": begin
+          if (stats.get("fairness_share_full") != 64'(THREADS) || stats.get("l1_drain_miss") < 40)
+            fail($sformatf("store thread reached its SQ share %0d times with %0d drain misses, expected %0d times and 40 misses",
+                           stats.get("fairness_share_full"), stats.get("l1_drain_miss"), THREADS));
+          for (int b = 0; b < THREADS; b++) begin
+            real ratio;
+            if (!measured[b]) begin
+              fail($sformatf("committed-load rate of thread %0d not measured", b));
+              continue;
+            end
+            ratio = 100.0 * shared_rate[b] / alone_rate[b];
+            $display("FAIRNESS thread %0d committed loads per cycle alone %0.3f, while thread %0d fills its SQ share with missing stores %0.3f, ratio %0.1f%% (target at least 85%%; thread %0d held %0d to 36 SQ entries, mean %0.1f)",
+                     b, alone_rate[b], 1 - b, shared_rate[b], ratio, 1 - b, share_min[1-b],
+                     real'(share_sum[1-b]) / real'(share_cycles[1-b]));
+            if (ratio < 85.0)
+              fail($sformatf("thread %0d keeps %0.1f%% of its committed-load rate, below 85%%", b,
+                             ratio));
+          end
+        end
+        "store_stream": begin
+          for (int t = 0; t < THREADS; t++) begin
+            $display("STORES thread %0d store stream, stores 50 to 550 of 600: completed %0.3f per cycle, committed %0.3f per cycle (target at least 0.9)",
+                     t, cmpl_rate[t], cmt_rate[t]);
+            if (cmpl_rate[t] < 0.9 || cmt_rate[t] < 0.9)
+              fail($sformatf("store stream of thread %0d completes %0.3f and commits %0.3f stores per cycle, below 0.9",
+                             t, cmpl_rate[t], cmt_rate[t]));
+          end
+        end
+        "ld_st_loop":
+          $display("LOOP   ld; sd; addi; addi; bne, %0d iterations a thread, committed memory ops per cycle after iteration 20: one thread %0.3f, two threads %0.3f",
+                   loop_iterations, loop_rate[0], loop_rate[1]);
+        default: ;
+      endcase
+    endfunction
+
+    // =========================================================================
+    // Entry sweep at the end of every run
+    // =========================================================================
+    // Once the run has committed and drained, both threads must be offered
+    // room 2 in both queues, and together take every LQ and SQ entry, each
+    // index once. The sweep is then flushed and the room must come back.
+    function bit room_full(string when);
+      for (int t = 0; t < THREADS; t++)
+        if (vif.disp_ready[t] !== 1'b1 || vif.disp_lq_room[2*t+:2] !== 2'd2 ||
+            vif.disp_sq_room[2*t+:2] !== 2'd2) begin
+          fail($sformatf("%s thread %0d has ready %b, LQ room %0d and SQ room %0d, expected ready with room 2",
+                         when, t, vif.disp_ready[t], vif.disp_lq_room[2*t+:2],
+                         vif.disp_sq_room[2*t+:2]));
+          return 1'b0;
+        end
+      return 1'b1;
+    endfunction
+
+    function bit sweep();
+      case (sweep_stage)
+        0: begin
+          sweep_at    = cycle;
+          sweep_stage = 1;
+        end
+        // the probe of the random tests may have flushed a cycle ago
+        1: if (cycle - sweep_at >= 12) begin
+          if (!room_full("after the run,")) return 1'b1;
+          for (int t = 0; t < THREADS; t++) begin
+            sweep_first[t] = rob.prog[t].size();
+            for (int i = 0; i < 8; i++) begin
+              for (int k = 0; k < 4; k++)
+                void'(put(t, KIND_LOAD, load_word(t, 32 * i + k), env.pc_base[t] + 64'hd00));
+              for (int k = 0; k < 3; k++)
+                void'(put(t, KIND_STORE, store_word(t, 24 * i + k), env.pc_base[t] + 64'hd04));
+            end
+            rob.withhold[t]   = 1'b1;
+            rob.disp_limit[t] = 1 << 30;
+            rob.disp_max[t]   = SLOTS;
+          end
+          knobs.pct_disp       = 100;
+          knobs.permille_flush = 0;
+          sweep_at    = cycle;
+          sweep_stage = 2;
+        end
+        2: begin
+          bit lq_seen[LQ_ENTRIES];
+          bit sq_seen[SQ_ENTRIES];
+          int lq_n;
+          int sq_n;
+          bit all;
+          lq_n = 0;
+          sq_n = 0;
+          all  = 1'b1;
+          for (int t = 0; t < THREADS; t++) begin
+            if (rob.disp_ptr[t] < rob.prog[t].size()) all = 1'b0;
+            for (int i = 0; i < rob.rob[t].size(); i++) begin
+              nas_inst x;
+              x = rob.rob[t][i];
+              if (x.op.index < sweep_first[t]) continue;
+              if (!x.has_idx) all = 1'b0;
+              else if (x.is_load() && !lq_seen[x.idx]) begin
+                lq_seen[x.idx] = 1'b1;
+                lq_n++;
+              end else if (x.is_store() && !sq_seen[x.idx]) begin
+                sq_seen[x.idx] = 1'b1;
+                sq_n++;
+              end
+            end
+          end
+          if (all && lq_n == LQ_ENTRIES && sq_n == SQ_ENTRIES) begin
+            stats.bump("sweep_all_entries");
+            rob.req_flush_thread     = 0;
+            rob.req_flush_tag        = rob.prog[0][sweep_first[0]].tag;
+            rob.truncate_on_flush[0] = 1'b1;
+            sweep_stage = 3;
+          end else if (cycle - sweep_at > 400) begin
+            fail($sformatf("after the run the two threads took %0d of %0d LQ and %0d of %0d SQ entries (entry lost?)",
+                           lq_n, LQ_ENTRIES, sq_n, SQ_ENTRIES));
+            return 1'b1;
+          end
+        end
+        3: begin
+          rob.req_flush_thread     = 1;
+          rob.req_flush_tag        = rob.prog[1][sweep_first[1]].tag;
+          rob.truncate_on_flush[1] = 1'b1;
+          for (int t = 0; t < THREADS; t++) rob.withhold[t] = 1'b0;
+          sweep_at    = cycle;
+          sweep_stage = 4;
+        end
+        4: if (cycle - sweep_at >= 12) begin
+          void'(room_full("after the sweep was flushed,"));
+          sweep_stage = 5;
+          return 1'b1;
+        end
+        default: return 1'b1;
+      endcase
+      return 1'b0;
+    endfunction
+  endclass
