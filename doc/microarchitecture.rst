@@ -275,15 +275,34 @@ Signal                        Meaning
                               is freed (drain ack)
 ``sq_cmpl_*``                 Completion offer (stores, traps), valid until
                               ``amo_sq_cmpl_ready``
+``sq_flush_busy[t]``          Asks ``nas_alloc`` to hold dispatch of thread
+                              ``t`` after a flush. Low in this release
+                              (Section 6.3).
 ============================  ===============================================
+
+The store queue is built from the modules in the following table. Ports
+between them are connected by name, and the entry flops are read by all of
+them.
+
+====================  =========================================================
+Module                Contents
+====================  =========================================================
+``nas_sq``            Entry flops, flush kill, FP read ports, commit marking
+``nas_sq_operand``    Store-address pipe, store data port, resolution search
+``nas_sq_search``     Pre-commit search order, search window, flush rollback
+``nas_sq_filter``     Searched-store filter counters and read ports
+``nas_sq_cmpl``       Completion offer
+``nas_sq_drain``      Drain order, offer and responses
+``nas_sq_hash``       Filter bucket of a word address
+====================  =========================================================
 
 The store-address pipe registers the operands in the cycle they arrive (a0),
 adds base and immediate and checks the range in a1, and in a2 checks
 alignment, writes the entry and registers the resolution search, which is
 seen in a3. Store data is written at the end of the cycle after it arrives.
 Both ports check the entry against the transfer's thread and ROB tag on
-arrival and again when they write it, and the registered flush removes a
-transfer in any stage.
+arrival and again when they write it, each through ``nas_own_match``, and the
+registered flush removes a transfer in any stage.
 
 4.7 nas_amo
 -----------
@@ -425,7 +444,93 @@ in S+4 for every pre-commit search. The coherence search registers the
 invalidation or drain, compares in the next cycle, and its request is visible
 three cycles after the event.
 
-7. Predictor details
+6.2 Search window
+-----------------
+
+The window of a thread holds its searched, uncommitted stores, from the
+commit pointer up to the search pointer. It advances on commit, so a store's
+search can start only once the store ``SEARCH_AHEAD`` places older has
+committed. The following table gives the loop of one store of a thread that
+runs at full rate, with the ROB committing in the cycle after the report.
+
+=====  ======================================================================
+Cycle  Event
+=====  ======================================================================
+G      p0 grants the store at the search pointer, which advances
+G+1    p1 reads its fields, counts it in the filter and fills its window slot
+G+2    p2 drives ``sq_psearch_*`` (cycle S of Section 6.1)
+G+6    ``lq_psearch_done``, and ``nas_sq_cmpl`` loads the store into its offer
+G+7    ``cmpl_valid`` on the completion port
+G+8    The ROB commits the store, and ``alloc_sq_commit`` advances the
+       commit pointer at the end of the cycle
+G+9    The window has room for the store ``SEARCH_AHEAD`` places younger
+=====  ======================================================================
+
+The loop takes 9 cycles, so one search per cycle needs ``SEARCH_AHEAD`` of 9
+or more. It is 12, which leaves three cycles for a completion port turn taken
+by ``nas_amo`` or a commit slot taken by another op. The stream scenario of
+the store queue unit test (``make unit``, ``tb_nas_sq`` ``stream``) sends one
+store per cycle of one thread with both operands in the cycle after dispatch
+and reports 1.000 stores completed and committed per cycle. With the window
+at 8 the same scenario gave 0.889, and at the earlier 4 it gave 0.445. The
+top-level ``store_stream`` test (``make test``) reports 1.000 stores
+completed and committed per cycle for each thread.
+
+The window keeps the filter bucket and ROB tag of each searched store in 16
+slots per thread, indexed by the store tag modulo 16, the power of two at or
+above ``SEARCH_AHEAD``.
+
+6.3 Flush of searched stores
+----------------------------
+
+A flush removes the searched stores of its thread whose ROB tag is at or
+after the flush tag. They are the youngest part of the window. In f1 each
+slot inside the window compares its ROB tag with the flush tag, and a store
+in p1 is judged by its entry's kill bit instead, because its slot is not yet
+filled. The marked slots are registered. In f2 the search pointer steps back
+by their number, and the filter takes the counts of all of them, up to
+``SEARCH_AHEAD`` in one cycle, out of their buckets. The store in p1 is left
+out of the decrement because it was never counted. The thread grants no
+search in f1 and f2, and when two flushes of one thread come in consecutive
+cycles, the second leaves out the slots that the first has marked.
+
+A store of the thread dispatched after the flush reaches p1 no earlier than
+five cycles after f2, so the slots are never refilled before their decrement
+and dispatch is not held. ``sq_flush_busy`` is therefore tied low. A filter
+read in f2 still sees the old counts, which can only make a load wait for
+older stores to drain. The ROB tag compare is exact because the ops of a
+thread in flight span fewer than 128 ROB tags.
+
+7. Store drain
+==============
+
+Each thread keeps a send pointer, an ack pointer and an epoch bit. A
+committed store at the send pointer can be offered when the thread does not
+wait for a fill, and the threads take turns when both can. The offer register
+names its entry one-hot and keeps the thread's epoch, and the send pointer
+advances when the offer is loaded. Drains are pipelined, so up to three
+stores of a thread can be between the offer and their response.
+
+An ack frees the entry and advances the ack pointer. A miss or retry rewinds
+the send pointer to the ack pointer and flips the epoch, and the responses of
+drains sent under the old epoch are ignored, because the L1 retries them. A
+miss also makes the thread wait for the fill of its MSHR, or for nothing when
+the fill comes in the same cycle. The following rules keep a waiting thread
+off the port.
+
+1. A thread is not eligible while it waits for its fill.
+2. A thread is not picked in the cycle of its own rewind, whose pick would
+   carry the old epoch.
+3. An offer made before the rewind of its thread is withdrawn in the next
+   cycle, as the drain port allows, and the other thread's store is offered
+   in its place.
+
+The ``fill`` scenario of the store queue unit test (``make unit``) has thread
+0 miss on most drains with fills up to 40 cycles late, while thread 1 keeps
+committing stores that hit. Thread 1 drains 1,876 stores while thread 0
+waits, and none of them takes more than 10 cycles from commit to ack.
+
+8. Predictor details
 ====================
 
 The index is ``PC[11:2] ^ PC[21:12] ^ (PC[1] << 9)``, further XORed with
