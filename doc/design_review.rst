@@ -50,9 +50,9 @@ R6    Store data of a flushed op arrives after    Data between  Operand and data
 R7    The planned dispatch stage (SRAM read,      Timing        The FP distance is computed in D1     No run yet. Planned: ``make synth``
       rotation, picks, write) is about 2.8 ns                   and registered, D2 rotates and        timing report.
       against 2.35 ns.                                          writes the row.
-R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    No throughput test yet. The
-      halves a load-store loop.                                 up to four stores ahead, with the     ``replay_rmw_loop`` kernel runs the
-                                                                searched-store filter.                loop but prints no rate.
+R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    ``ld_st_loop`` (committed memory ops
+      halves a load-store loop.                                 up to four stores ahead, with the     per cycle of the loop, one and two
+                                                                searched-store filter.                threads) and ``fairness_store_miss``.
 R9    A partial flush in one cycle is about 20    Timing        The flush is registered and entries   Flush tests; no synthesis run yet.
       gate levels before the port's input delay.                are reclaimed in the next cycle.
 R10   LQ search comparators and one-hot FP        Area          None. The one-hot FP is required and  No run yet. Planned: ``make synth``
@@ -87,4 +87,28 @@ S4    A reservation misses the other thread's     Data          The reservation 
 S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   Not built yet. Test plan: LR, SC, load
       fails, returning a value never written.     corruption    that reads one through its FP waits   of the same word with an intervening
                                                                 until the SC has drained or failed.   write by the second core.
+====  ==========================================  ============  ====================================  ==========================================
+
+4. Change review
+================
+
+A change to the dispatch room, the forwarding walk, the search window and the
+training order was reviewed in the same way. The following table holds its
+findings.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+W1    Thread A holds its 16-entry LQ minimum and  Data          Room is worked out for both threads   ``pool_corner`` (each thread reaches
+      thread B holds 47 entries. One entry is     corruption    together. Pool entries offered in     its minimum with the other at its
+      free and both room flops read one, so both  or deadlock   one cycle never exceed the free pool  maximum, one and two ops a cycle, then
+      threads dispatch a load in one cycle for                  entries, and fewer than four are      contests for the last pool entries
+      the one entry.                                            split between the threads with the    with flushes and commits on both), the
+                                                                odd entry alternating.                room check of the dispatch model in
+                                                                                                      every test, and the entry sweep at the
+                                                                                                      end of every test.
+W6    The search window advances on commit, so a  Throughput    The window covers the loop from a     ``store_stream`` (completed and
+      window as deep as the search-to-report                    store's search through its report     committed stores per cycle of each
+      latency (8 stores) lets one thread                        and commit back to the window (about  thread, fails below 0.9).
+      complete only about 8 stores in 10 cycles.                12 stores).
 ====  ==========================================  ============  ====================================  ==========================================
