@@ -394,12 +394,14 @@ module nas_sq_search (
   always @(*) begin : p_bucket_dec
     integer b;
     integer slot;
+    reg     hit;
     for (b = 0; b < FILTER_BUCKETS; b = b + 1) begin
       bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] = {FILTER_DEC_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] = bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] +
-            {{(FILTER_DEC_W - 1) {1'b0}},
-             dec_counted_q[slot] & (dec_bucket[slot*FILTER_IDX_W+:FILTER_IDX_W] == b[FILTER_IDX_W-1:0])};
+        hit = dec_counted_q[slot] &
+            (dec_bucket[slot*FILTER_IDX_W+:FILTER_IDX_W] == b[FILTER_IDX_W-1:0]);
+        bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] =
+            bucket_dec[b*FILTER_DEC_W+:FILTER_DEC_W] + {{(FILTER_DEC_W - 1) {1'b0}}, hit};
       end
     end
   end

@@ -574,7 +574,8 @@ module nas_sq_sva (
       next_committed[t] = 1'b0;
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         if (sq_valid[entry] && entry_committed[entry] &&
-            thread_of(SQ_IDX_W'(entry)) == TID_W'(t) && tag_of(SQ_IDX_W'(entry)) == send_ref[t]) begin
+            thread_of(SQ_IDX_W'(entry)) == TID_W'(t) &&
+            tag_of(SQ_IDX_W'(entry)) == send_ref[t]) begin
           next_committed[t] = 1'b1;
         end
       end
