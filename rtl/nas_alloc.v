@@ -167,6 +167,8 @@ module nas_alloc (
   wire [DISP_SLOTS-1:0]                      slot_accept;
   wire [DISP_SLOTS-1:0]                      slot_lq_wr;
   wire [DISP_SLOTS-1:0]                      slot_sq_wr;
+  wire [DISP_SLOTS-1:0]                      slot_lq_try;
+  wire [DISP_SLOTS-1:0]                      slot_sq_try;
 
   genvar slot;
   generate
@@ -182,6 +184,8 @@ module nas_alloc (
       assign slot_accept[slot]  = disp_valid[slot] & disp_ready[slot_thread] & ~slot_flushed[slot];
       assign slot_lq_wr[slot]   = slot_accept[slot] & slot_load[slot];
       assign slot_sq_wr[slot]   = slot_accept[slot] & slot_store[slot];
+      assign slot_lq_try[slot]  = disp_valid[slot] & slot_load[slot];
+      assign slot_sq_try[slot]  = disp_valid[slot] & slot_store[slot];
     end
   endgenerate
 
@@ -214,6 +218,17 @@ module nas_alloc (
   // at most 36 stores are held, so the count fits the low tag bits
   assign store_span0 = store_tag0[DIST_W-1:0] - store_head_q[thread0*TAG_W+:DIST_W];
   assign store_span1 = store_tag1[DIST_W-1:0] - store_head_q[thread1*TAG_W+:DIST_W];
+
+  // Slot 1 tag positions without the accept, for the head bypass below.
+  // Both slots of one thread are accepted or dropped together, so these equal
+  // the real positions whenever slot 1 is accepted.
+  wire [TAG_IDX_W-1:0] load_try_pos1;
+  wire [TAG_IDX_W-1:0] store_try_pos1;
+
+  assign load_try_pos1  = load_tail_q[thread1*TAG_W+:TAG_IDX_W] +
+      {{(TAG_IDX_W - 1) {1'b0}}, slot_lq_try[0] & same_thread};
+  assign store_try_pos1 = store_tail_q[thread1*TAG_W+:TAG_IDX_W] +
+      {{(TAG_IDX_W - 1) {1'b0}}, slot_sq_try[0] & same_thread};
 
   // ===========================================================================
   // LQ entry pick
@@ -549,6 +564,8 @@ module nas_alloc (
   // Per-thread tags, counts and rings
   // ===========================================================================
   wire [NAS_THREADS-1:0] ready_next;
+  wire [NAS_THREADS-1:0] room_hold;
+  wire [NAS_THREADS-1:0] room_flush;
 
   generate
     for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_thread
@@ -666,8 +683,22 @@ module nas_alloc (
       // Candidates for the next heads are the entries at load head + 0 to 3
       // and store commit head + 0 to 1, each bypassed from a ring write of
       // this cycle because the ring flops only see it next cycle.
+      //
+      // The bypass takes the presented loads and stores without the accept,
+      // which arrives late from the flush port. An op that is not accepted
+      // bypasses only a position at or past the tail, and the head entry of
+      // such a position is never read before a later write sets it.
       wire [4*LQ_IDX_W-1:0] load_cand;
       wire [2*SQ_IDX_W-1:0] store_cand;
+      wire                  load_try0;
+      wire                  load_try1;
+      wire                  store_try0;
+      wire                  store_try1;
+
+      assign load_try0  = slot_lq_try[0] & (thread0 == thread);
+      assign load_try1  = slot_lq_try[1] & (thread1 == thread);
+      assign store_try0 = slot_sq_try[0] & (thread0 == thread);
+      assign store_try1 = slot_sq_try[1] & (thread1 == thread);
 
       genvar step;
       for (step = 0; step < 4; step = step + 1) begin : g_load_cand
@@ -683,8 +714,8 @@ module nas_alloc (
           assign held = load_ring_q[(thread*TAG_SPAN+pos)*LQ_IDX_W+:LQ_IDX_W];
         end
         assign load_cand[step*LQ_IDX_W+:LQ_IDX_W] =
-            (load_wr0 & (load_tag0[TAG_IDX_W-1:0] == pos)) ? lq_idx0 :
-            (load_wr1 & (load_tag1[TAG_IDX_W-1:0] == pos)) ? lq_idx1 : held;
+            (load_try0 & (load_tag0[TAG_IDX_W-1:0] == pos)) ? lq_idx0 :
+            (load_try1 & (load_try_pos1 == pos)) ? lq_idx1 : held;
       end
 
       // next two heads, by loads committed this cycle (0 to 2)
@@ -711,8 +742,8 @@ module nas_alloc (
           assign held = store_ring_q[(thread*TAG_SPAN+pos)*SQ_IDX_W+:SQ_IDX_W];
         end
         assign store_cand[step*SQ_IDX_W+:SQ_IDX_W] =
-            (store_wr0 & (store_tag0[TAG_IDX_W-1:0] == pos)) ? sq_idx0 :
-            (store_wr1 & (store_tag1[TAG_IDX_W-1:0] == pos)) ? sq_idx1 : held;
+            (store_try0 & (store_tag0[TAG_IDX_W-1:0] == pos)) ? sq_idx0 :
+            (store_try1 & (store_try_pos1 == pos)) ? sq_idx1 : held;
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -732,12 +763,9 @@ module nas_alloc (
       // -----------------------------------------------------------------------
       // Queue space is not part of ready, because room limits the loads and
       // stores and the other kinds take no entry.
-      wire flush_now;
-
-      assign flush_now = flush_valid & (flush_thread == thread);
-
-      assign ready_next[thread] = ~pred_hold_req & ~flush_now & ~pred_train_pending[thread] &
-          ~sq_flush_busy[thread];
+      assign room_hold[thread]  = pred_hold_req | pred_train_pending[thread] | sq_flush_busy[thread];
+      assign room_flush[thread] = flush_valid & (flush_thread == thread);
+      assign ready_next[thread] = ~room_hold[thread] & ~room_flush[thread];
     end
   endgenerate
 
@@ -748,11 +776,8 @@ module nas_alloc (
   // before its commits, drains and kills, so it can only lag the free entries.
   // A thread whose ready falls is offered nothing, and its share of the pool
   // goes to the other thread.
-  wire [NAS_THREADS-1:0]        room_block;
   wire [NAS_THREADS*ROOM_W-1:0] lq_room;
   wire [NAS_THREADS*ROOM_W-1:0] sq_room;
-
-  assign room_block = ~ready_next;
 
   nas_alloc_room #(
       .MIN  (LQ_MIN),
@@ -763,7 +788,8 @@ module nas_alloc (
       .rst_n(rst_n),
       .count(lq_count_q),
       .alloc(lq_alloc_count),
-      .block(room_block),
+      .hold (room_hold),
+      .flush(room_flush),
       .room (lq_room)
   );
 
@@ -776,7 +802,8 @@ module nas_alloc (
       .rst_n(rst_n),
       .count(sq_count_q),
       .alloc(sq_alloc_count),
-      .block(room_block),
+      .hold (room_hold),
+      .flush(room_flush),
       .room (sq_room)
   );
 

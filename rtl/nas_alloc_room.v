@@ -7,7 +7,8 @@ module nas_alloc_room (
     rst_n,
     count,
     alloc,
-    block,
+    hold,
+    flush,
     room
 );
 
@@ -23,6 +24,8 @@ module nas_alloc_room (
   // ===========================================================================
   localparam SLOT_CNT_W = 2;
   localparam SMALL_W    = 3;
+  localparam TAKES      = 3;
+  localparam COMBOS     = TAKES * TAKES;
 
   // Room never exceeds two, so the unused minimum is only needed up to four
   // (two taken this cycle, two offered next) and the free pool up to six.
@@ -40,11 +43,24 @@ module nas_alloc_room (
   input  wire                              rst_n;
   input  wire [NAS_THREADS*CNT_W-1:0]      count;
   input  wire [NAS_THREADS*SLOT_CNT_W-1:0] alloc;
-  input  wire [NAS_THREADS-1:0]            block;
+  input  wire [NAS_THREADS-1:0]            hold;
+  input  wire [NAS_THREADS-1:0]            flush;
   output wire [NAS_THREADS*ROOM_W-1:0]     room;
 
   reg  [NAS_THREADS*ROOM_W-1:0]            room_q;
   reg                                      turn_q;
+
+  // room of none, one, or two and more entries
+  function [ROOM_W-1:0] room_code;
+    input [SMALL_W-1:0] total;
+    begin
+      case (total)
+        3'd0:    room_code = ROOM_NONE;
+        3'd1:    room_code = ROOM_ONE;
+        default: room_code = ROOM_TWO;
+      endcase
+    end
+  endfunction
 
   // ===========================================================================
   // From the count flops
@@ -75,84 +91,161 @@ module nas_alloc_room (
   assign pool_free_cap = (pool_free > FREE_CAP) ? FREE_CAP[SMALL_W-1:0] : pool_free[SMALL_W-1:0];
 
   // ===========================================================================
-  // This cycle's allocations
+  // Per thread and number taken this cycle
   // ===========================================================================
   // Each thread takes from its unused minimum first and from the pool after
-  // it, the same order in which room was offered.
-  wire [NAS_THREADS*SMALL_W-1:0] from_pool;
-  wire [NAS_THREADS*SMALL_W-1:0] unused_next;
-  wire [SMALL_W-1:0]             pool_next;
+  // it, the same order in which room is offered. A held thread is offered
+  // nothing and needs nothing from the pool.
+  wire [NAS_THREADS*TAKES*SMALL_W-1:0] from_pool;
+  wire [NAS_THREADS*TAKES*SMALL_W-1:0] own;
+  wire [NAS_THREADS*TAKES*SMALL_W-1:0] need;
 
+  genvar take;
   generate
-    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_take
-      wire [SMALL_W-1:0] taken;
-      wire [SMALL_W-1:0] unused;
-      wire [SMALL_W-1:0] from_min;
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_thread
+      for (take = 0; take < TAKES; take = take + 1) begin : g_take
+        localparam [SMALL_W-1:0] TAKEN = take;
+        localparam               SLICE = (thread * TAKES + take) * SMALL_W;
 
-      assign taken    = {1'b0, alloc[thread*SLOT_CNT_W+:SLOT_CNT_W]};
-      assign unused   = unused_cap[thread*SMALL_W+:SMALL_W];
-      assign from_min = (taken < unused) ? taken : unused;
+        wire [SMALL_W-1:0] unused;
+        wire [SMALL_W-1:0] from_min;
+        wire [SMALL_W-1:0] left;
+        wire [SMALL_W-1:0] held;
 
-      assign from_pool[thread*SMALL_W+:SMALL_W]   = taken - from_min;
-      assign unused_next[thread*SMALL_W+:SMALL_W] = unused - from_min;
+        assign unused   = unused_cap[thread*SMALL_W+:SMALL_W];
+        assign from_min = (TAKEN < unused) ? TAKEN : unused;
+        assign left     = unused - from_min;
+        assign held     = (left > SMALL_TWO) ? SMALL_TWO : left;
+
+        assign from_pool[SLICE+:SMALL_W] = TAKEN - from_min;
+        assign own[SLICE+:SMALL_W]       = hold[thread] ? {SMALL_W{1'b0}} : held;
+        assign need[SLICE+:SMALL_W]      = hold[thread] ? {SMALL_W{1'b0}} : SMALL_TWO - held;
+      end
     end
   endgenerate
 
-  assign pool_next = pool_free_cap - from_pool[0+:SMALL_W] - from_pool[SMALL_W+:SMALL_W];
-
   // ===========================================================================
-  // Pool split
+  // Pool split for every pair of takes
   // ===========================================================================
+  // Room is prepared for each pair of takes from the flops, and the late
+  // allocation counts only select one pair. Each pair gives the room of both
+  // threads, and the room of each thread alone for a cycle in which the
+  // other is flushed.
+  //
   // A thread wants two entries of room and takes what its unused minimum
   // cannot give from the pool. When the pool cannot serve both, each thread
   // gets half and the odd entry goes by turn. A thread that needs less than
-  // its half leaves the rest to the other. A blocked thread needs nothing.
-  wire [SMALL_W-1:0]             pool_offer;
-  wire [SMALL_W-1:0]             half;
-  wire [NAS_THREADS*SMALL_W-1:0] own;
-  wire [NAS_THREADS*SMALL_W-1:0] need;
-  wire [NAS_THREADS*ROOM_W-1:0]  room_next;
-  wire                           split;
+  // its half leaves the rest to the other.
+  wire [COMBOS*NAS_THREADS*ROOM_W-1:0] room_pair;
+  wire [COMBOS*NAS_THREADS*ROOM_W-1:0] room_alone;
+  wire [COMBOS-1:0]                    split;
+  wire [COMBOS-1:0]                    select;
 
-  assign pool_offer = (pool_next > SMALL_FOUR) ? SMALL_FOUR : pool_next;
-  assign half       = {1'b0, pool_offer[SMALL_W-1:1]};
-
+  genvar take0;
+  genvar take1;
   generate
-    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_need
-      wire [SMALL_W-1:0] unused;
-      wire [SMALL_W-1:0] held;
+    for (take0 = 0; take0 < TAKES; take0 = take0 + 1) begin : g_take0
+      for (take1 = 0; take1 < TAKES; take1 = take1 + 1) begin : g_take1
+        localparam                  COMBO = take0 * TAKES + take1;
+        localparam [SLOT_CNT_W-1:0] TAKE0 = take0;
+        localparam [SLOT_CNT_W-1:0] TAKE1 = take1;
 
-      assign unused = unused_next[thread*SMALL_W+:SMALL_W];
-      assign held   = (unused > SMALL_TWO) ? SMALL_TWO : unused;
+        if (take0 + take1 > DISP_SLOTS) begin : g_never
+          assign room_pair[COMBO*NAS_THREADS*ROOM_W+:NAS_THREADS*ROOM_W]  =
+              {NAS_THREADS{ROOM_NONE}};
+          assign room_alone[COMBO*NAS_THREADS*ROOM_W+:NAS_THREADS*ROOM_W] =
+              {NAS_THREADS{ROOM_NONE}};
+          assign split[COMBO]  = 1'b0;
+          assign select[COMBO] = 1'b0;
+        end else begin : g_pair
+          wire [NAS_THREADS*SMALL_W-1:0] pair_own;
+          wire [NAS_THREADS*SMALL_W-1:0] pair_need;
+          wire [SMALL_W-1:0]             pool_next;
+          wire [SMALL_W-1:0]             pool_offer;
+          wire [SMALL_W-1:0]             half;
 
-      assign own[thread*SMALL_W+:SMALL_W]  = block[thread] ? {SMALL_W{1'b0}} : held;
-      assign need[thread*SMALL_W+:SMALL_W] = block[thread] ? {SMALL_W{1'b0}} : SMALL_TWO - held;
-    end
+          assign pair_own  = {own[(1*TAKES+take1)*SMALL_W+:SMALL_W],
+                              own[(0*TAKES+take0)*SMALL_W+:SMALL_W]};
+          assign pair_need = {need[(1*TAKES+take1)*SMALL_W+:SMALL_W],
+                              need[(0*TAKES+take0)*SMALL_W+:SMALL_W]};
 
-    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_share
-      wire [SMALL_W-1:0] need_own;
-      wire [SMALL_W-1:0] need_other;
-      wire [SMALL_W-1:0] base;
-      wire [SMALL_W-1:0] spare;
-      wire [SMALL_W-1:0] share;
-      wire [SMALL_W-1:0] take;
-      wire [SMALL_W-1:0] total;
+          assign pool_next  = pool_free_cap - from_pool[(0*TAKES+take0)*SMALL_W+:SMALL_W] -
+              from_pool[(1*TAKES+take1)*SMALL_W+:SMALL_W];
+          assign pool_offer = (pool_next > SMALL_FOUR) ? SMALL_FOUR : pool_next;
+          assign half       = {1'b0, pool_offer[SMALL_W-1:1]};
 
-      assign need_own   = need[thread*SMALL_W+:SMALL_W];
-      assign need_other = need[(1-thread)*SMALL_W+:SMALL_W];
-      assign base       = half + {{(SMALL_W - 1) {1'b0}}, pool_offer[0] & (turn_q == thread)};
-      assign spare      = (need_other < pool_offer) ? pool_offer - need_other : {SMALL_W{1'b0}};
-      assign share      = (spare > base) ? spare : base;
-      assign take       = (need_own < share) ? need_own : share;
-      assign total      = own[thread*SMALL_W+:SMALL_W] + take;
+          for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_share
+            localparam SLICE = (COMBO * NAS_THREADS + thread) * ROOM_W;
 
-      assign room_next[thread*ROOM_W+:ROOM_W] = (total == {SMALL_W{1'b0}}) ? ROOM_NONE :
-          (total == {{(SMALL_W - 1) {1'b0}}, 1'b1}) ? ROOM_ONE : ROOM_TWO;
+            wire [SMALL_W-1:0] need_own;
+            wire [SMALL_W-1:0] need_other;
+            wire [SMALL_W-1:0] base;
+            wire [SMALL_W-1:0] spare;
+            wire [SMALL_W-1:0] share;
+            wire [SMALL_W-1:0] pair_take;
+            wire [SMALL_W-1:0] alone_take;
+            wire [SMALL_W-1:0] pair_total;
+            wire [SMALL_W-1:0] alone_total;
+
+            assign need_own    = pair_need[thread*SMALL_W+:SMALL_W];
+            assign need_other  = pair_need[(1-thread)*SMALL_W+:SMALL_W];
+            assign base        = half + {{(SMALL_W - 1) {1'b0}}, pool_offer[0] & (turn_q == thread)};
+            assign spare       = (need_other < pool_offer) ? pool_offer - need_other :
+                {SMALL_W{1'b0}};
+            assign share       = (spare > base) ? spare : base;
+            assign pair_take   = (need_own < share) ? need_own : share;
+            assign alone_take  = (need_own < pool_offer) ? need_own : pool_offer;
+            assign pair_total  = pair_own[thread*SMALL_W+:SMALL_W] + pair_take;
+            assign alone_total = pair_own[thread*SMALL_W+:SMALL_W] + alone_take;
+
+            assign room_pair[SLICE+:ROOM_W]  = room_code(pair_total);
+            assign room_alone[SLICE+:ROOM_W] = room_code(alone_total);
+          end
+
+          // the odd entry is given by turn
+          assign split[COMBO] = pool_offer[0] & (pair_need[0+:SMALL_W] > half) &
+              (pair_need[SMALL_W+:SMALL_W] > half);
+
+          assign select[COMBO] = (alloc[0+:SLOT_CNT_W] == TAKE0) &
+              (alloc[SLOT_CNT_W+:SLOT_CNT_W] == TAKE1);
+        end
+      end
     end
   endgenerate
 
-  // the odd entry was given by turn
-  assign split = pool_offer[0] & (need[0+:SMALL_W] > half) & (need[SMALL_W+:SMALL_W] > half);
+  // ===========================================================================
+  // Late select
+  // ===========================================================================
+  // A flush of a thread on the port is only known this cycle. The flushed
+  // thread is offered nothing, and the other takes the room it has alone.
+  reg  [NAS_THREADS*ROOM_W-1:0] pair_picked;
+  reg  [NAS_THREADS*ROOM_W-1:0] alone_picked;
+  wire [NAS_THREADS*ROOM_W-1:0] room_next;
+  wire                          split_next;
+
+  integer combo;
+  always @(*) begin
+    pair_picked  = {(NAS_THREADS * ROOM_W) {1'b0}};
+    alone_picked = {(NAS_THREADS * ROOM_W) {1'b0}};
+    for (combo = 0; combo < COMBOS; combo = combo + 1) begin
+      pair_picked  = pair_picked |
+          ({(NAS_THREADS * ROOM_W) {select[combo]}} &
+           room_pair[combo*NAS_THREADS*ROOM_W+:NAS_THREADS*ROOM_W]);
+      alone_picked = alone_picked |
+          ({(NAS_THREADS * ROOM_W) {select[combo]}} &
+           room_alone[combo*NAS_THREADS*ROOM_W+:NAS_THREADS*ROOM_W]);
+    end
+  end
+
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_pick
+      assign room_next[thread*ROOM_W+:ROOM_W] = flush[thread] ? ROOM_NONE :
+          flush[1-thread] ? alone_picked[thread*ROOM_W+:ROOM_W] :
+          pair_picked[thread*ROOM_W+:ROOM_W];
+    end
+  endgenerate
+
+  assign split_next = |(select & split) & ~|flush;
 
   // ===========================================================================
   // Flops
@@ -163,7 +256,7 @@ module nas_alloc_room (
       turn_q <= 1'b0;
     end else begin
       room_q <= room_next;
-      turn_q <= turn_q ^ split;
+      turn_q <= turn_q ^ split_next;
     end
   end
 
