@@ -367,9 +367,15 @@ unused minimum. Each queue has one turn flop, so the odd entry of a short
 pool alternates between the threads from one split to the next. A thread
 alone is offered pool entries until it holds 48 LQ and 36 SQ entries, and a
 thread below its minimum is offered its own entries whatever the other
-holds. The flops see the late dispatch and flush inputs only as each thread's
-allocation count (zero to two). The unused minimum, capped at four, and the
-free pool, capped at six, are prepared from the count flops.
+holds.
+
+The dispatch and flush ports arrive late in the cycle, so room is prepared
+from the count flops for each of the six pairs of allocation counts (zero to
+two per thread, at most two in all). Each pair gives the room of both threads
+and the room of each thread alone. The allocation counts select a pair, and a
+flush of one thread on the port selects the other thread's room alone. The
+unused minimum is capped at four and the free pool at six, so the prepared
+values are three bits wide.
 
 5.2 Ready
 ---------
