@@ -331,7 +331,9 @@ queue and is held in flops that drive ``disp_lq_room`` and ``disp_sq_room``
 (codes 0, 1 and 2, ``ROOM_NONE``, ``ROOM_ONE`` and ``ROOM_TWO``). The flops
 are loaded from each thread's count after the allocations of the cycle.
 Commits, drains and kills of the same cycle are left out, so room can lag the
-free entries by one cycle but never offers an entry that is not free.
+free entries by one cycle but never offers an entry that is not free. An entry
+returned by a commit or a drain in cycle ``n`` is counted in room from cycle
+``n + 2``.
 
 The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
 pool ``P`` (32 or 24) and count ``c[t]`` of thread ``t`` after the cycle's
@@ -364,10 +366,11 @@ Both lack more than ``H``               ``H`` each, and when ``F`` is odd the
 The pool parts never add up to more than ``F``, so ops that both threads
 present within their rooms always fit, and neither thread takes the other's
 unused minimum. Each queue has one turn flop, so the odd entry of a short
-pool alternates between the threads from one split to the next. A thread
-alone is offered pool entries until it holds 48 LQ and 36 SQ entries, and a
-thread below its minimum is offered its own entries whatever the other
-holds.
+pool alternates between the threads from one split to the next. The turn
+flips in every cycle in which the odd entry is given by turn, whether or not
+an entry is taken. A thread alone is offered pool entries until it holds 48
+LQ and 36 SQ entries, and a thread below its minimum is offered its own
+entries whatever the other holds.
 
 The dispatch and flush ports arrive late in the cycle, so room is prepared
 from the count flops for each of the six pairs of allocation counts (zero to
@@ -409,8 +412,8 @@ subtracted from the thread's count and tail tag, and the killed entries
 return to the free lists at the end of the cycle. The flushed thread takes no
 entry in that cycle because its ready flop is low, so a kill and an
 allocation never meet in one thread. Room for the cycle after it still counts
-the killed entries, so they are offered again two cycles after the flush
-port.
+the killed entries, so they are offered again from the third cycle after the
+flush port.
 
 6. Ordering
 ===========
