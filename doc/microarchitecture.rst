@@ -143,11 +143,9 @@ Signal                        Meaning
                               ``pred_hold_req`` held both threads' ready low
 ============================  ===============================================
 
-Ready is a flop per thread. It is high only when the thread can take two more
-loads and two more stores within its share (Section 5), so any two ops
-accepted in one cycle fit. It is low in the cycle after a flush of the
-thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
-thread is low. LR, SC, AMO and FENCE take no LQ or SQ entry in this release.
+Ready and room are flops per thread (Section 5). Room limits the loads and
+stores that dispatch presents, and ready does not depend on queue space. LR,
+SC, AMO and FENCE take no LQ or SQ entry in this release.
 
 Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
 oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
@@ -277,15 +275,34 @@ Signal                        Meaning
                               is freed (drain ack)
 ``sq_cmpl_*``                 Completion offer (stores, traps), valid until
                               ``amo_sq_cmpl_ready``
+``sq_flush_busy[t]``          Asks ``nas_alloc`` to hold dispatch of thread
+                              ``t`` after a flush. Low in this release
+                              (Section 6.3).
 ============================  ===============================================
+
+The store queue is built from the modules in the following table. Ports
+between them are connected by name, and the entry flops are read by all of
+them.
+
+====================  =========================================================
+Module                Contents
+====================  =========================================================
+``nas_sq``            Entry flops, flush kill, FP read ports, commit marking
+``nas_sq_operand``    Store-address pipe, store data port, resolution search
+``nas_sq_search``     Pre-commit search order, search window, flush rollback
+``nas_sq_filter``     Searched-store filter counters and read ports
+``nas_sq_cmpl``       Completion offer
+``nas_sq_drain``      Drain order, offer and responses
+``nas_sq_hash``       Filter bucket of a word address
+====================  =========================================================
 
 The store-address pipe registers the operands in the cycle they arrive (a0),
 adds base and immediate and checks the range in a1, and in a2 checks
 alignment, writes the entry and registers the resolution search, which is
 seen in a3. Store data is written at the end of the cycle after it arrives.
 Both ports check the entry against the transfer's thread and ROB tag on
-arrival and again when they write it, and the registered flush removes a
-transfer in any stage.
+arrival and again when they write it, each through ``nas_own_match``, and the
+registered flush removes a transfer in any stage.
 
 4.7 nas_amo
 -----------
@@ -301,11 +318,102 @@ two more such ops.
 =============
 
 Each thread is guaranteed 16 LQ and 12 SQ entries, and the remaining 32 LQ
-and 24 SQ entries form a shared pool. A thread may take an entry while its
-count is below its minimum, or while the pool has room beyond the other
-thread's unused minimum. The pool check is done for two entries in advance,
-so ready stays a flop. LQ entries are taken so that each thread alternates
-index parity, which balances the two pipes.
+and 24 SQ entries form a shared pool, so a thread holds at most 48 LQ and 36
+SQ entries. Free entries are kept as one bit per entry, and per thread a count
+and a ring from tag to entry. LQ entries are taken so that each thread
+alternates index parity, which balances the two pipes.
+
+5.1 Dispatch room
+-----------------
+
+Room is computed for both threads together by one ``nas_alloc_room`` per
+queue and is held in flops that drive ``disp_lq_room`` and ``disp_sq_room``
+(codes 0, 1 and 2, ``ROOM_NONE``, ``ROOM_ONE`` and ``ROOM_TWO``). The flops
+are loaded from each thread's count after the allocations of the cycle.
+Commits, drains and kills of the same cycle are left out, so room can lag the
+free entries by one cycle but never offers an entry that is not free. An entry
+returned by a commit or a drain in cycle ``n`` is counted in room from cycle
+``n + 2``.
+
+The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
+pool ``P`` (32 or 24) and count ``c[t]`` of thread ``t`` after the cycle's
+allocations.
+
+=============  ==============================================================
+Quantity       Value
+=============  ==============================================================
+``u[t]``       Unused minimum, ``max(M - c[t], 0)``
+``F``          Free pool, ``P - max(c[0] - M, 0) - max(c[1] - M, 0)``
+``own[t]``     ``min(u[t], 2)``, or 0 when the thread is blocked
+``lack[t]``    ``2 - own[t]``, or 0 when the thread is blocked
+``room[t]``    ``own[t] + pool[t]``
+=============  ==============================================================
+
+The pool part ``pool[t]`` is chosen by the first rule of the following table
+that applies, with ``H`` equal to ``F`` divided by two and rounded down.
+
+======================================  =======================================
+Case                                    Pool part
+======================================  =======================================
+``lack[0] + lack[1] <= F``              ``pool[t] = lack[t]``
+``lack[t] <= H`` for one thread ``t``   ``pool[t] = lack[t]``, and the other
+                                        thread gets ``F - lack[t]``
+Both lack more than ``H``               ``H`` each, and when ``F`` is odd the
+                                        thread named by the turn flop gets one
+                                        more and the turn flips
+======================================  =======================================
+
+The pool parts never add up to more than ``F``, so ops that both threads
+present within their rooms always fit, and neither thread takes the other's
+unused minimum. Each queue has one turn flop, so the odd entry of a short
+pool alternates between the threads from one split to the next. The turn
+flips in every cycle in which the odd entry is given by turn, whether or not
+an entry is taken. A thread alone is offered pool entries until it holds 48
+LQ and 36 SQ entries, and a thread below its minimum is offered its own
+entries whatever the other holds.
+
+The dispatch and flush ports arrive late in the cycle, so room is prepared
+from the count flops for each of the six pairs of allocation counts (zero to
+two per thread, at most two in all). Each pair gives the room of both threads
+and the room of each thread alone. The allocation counts select a pair, and a
+flush of one thread on the port selects the other thread's room alone. The
+unused minimum is capped at four and the free pool at six, so the prepared
+values are three bits wide.
+
+5.2 Ready
+---------
+
+A thread is blocked for a cycle when its ready flop is low in that cycle.
+A blocked thread is offered no room, and its share of a short pool goes to
+the other thread. Ready is lowered as the following table gives.
+
+=============================  ================================================
+Cause                          Ready of thread ``t`` is low
+=============================  ================================================
+Flush of ``t`` on the port     In the next cycle (through the flop)
+``pred_hold_req``              In the next cycle, both threads
+``pred_train_pending[t]``      In every cycle after one in which it is high
+``sq_flush_busy[t]``           While it is high and in the next cycle, room
+                               included
+``amo_disp_ready[t]`` low      In the same cycle, room not included
+=============================  ================================================
+
+``sq_flush_busy`` and ``amo_disp_ready`` come from flops in ``nas_sq`` and
+``nas_amo`` and gate the outputs behind the ready and room flops.
+``pred_train_pending`` is driven by the predictor's training order. It has no
+source in this release and is tied low at the top.
+
+5.3 Flush reclamation
+---------------------
+
+In the cycle after the flush (``alloc_flush_f1``) the kill vectors of the LQ
+and SQ are counted by adder trees (``nas_alloc_count``). The counts are
+subtracted from the thread's count and tail tag, and the killed entries
+return to the free lists at the end of the cycle. The flushed thread takes no
+entry in that cycle because its ready flop is low, so a kill and an
+allocation never meet in one thread. Room for the cycle after it still counts
+the killed entries, so they are offered again from the third cycle after the
+flush port.
 
 6. Ordering
 ===========
@@ -345,7 +453,93 @@ in S+4 for every pre-commit search. The coherence search registers the
 invalidation or drain, compares in the next cycle, and its request is visible
 three cycles after the event.
 
-7. Predictor details
+6.2 Search window
+-----------------
+
+The window of a thread holds its searched, uncommitted stores, from the
+commit pointer up to the search pointer. It advances on commit, so a store's
+search can start only once the store ``SEARCH_AHEAD`` places older has
+committed. The following table gives the loop of one store of a thread that
+runs at full rate, with the ROB committing in the cycle after the report.
+
+=====  ======================================================================
+Cycle  Event
+=====  ======================================================================
+G      p0 grants the store at the search pointer, which advances
+G+1    p1 reads its fields, counts it in the filter and fills its window slot
+G+2    p2 drives ``sq_psearch_*`` (cycle S of Section 6.1)
+G+6    ``lq_psearch_done``, and ``nas_sq_cmpl`` loads the store into its offer
+G+7    ``cmpl_valid`` on the completion port
+G+8    The ROB commits the store, and ``alloc_sq_commit`` advances the
+       commit pointer at the end of the cycle
+G+9    The window has room for the store ``SEARCH_AHEAD`` places younger
+=====  ======================================================================
+
+The loop takes 9 cycles, so one search per cycle needs ``SEARCH_AHEAD`` of 9
+or more. It is 12, which leaves three cycles for a completion port turn taken
+by ``nas_amo`` or a commit slot taken by another op. The stream scenario of
+the store queue unit test (``make unit``, ``tb_nas_sq`` ``stream``) sends one
+store per cycle of one thread with both operands in the cycle after dispatch
+and reports 1.000 stores completed and committed per cycle. With the window
+at 8 the same scenario gave 0.889, and at the earlier 4 it gave 0.445. The
+top-level ``store_stream`` test (``make test``) reports 1.000 stores
+completed and committed per cycle for each thread.
+
+The window keeps the filter bucket and ROB tag of each searched store in 16
+slots per thread, indexed by the store tag modulo 16, the power of two at or
+above ``SEARCH_AHEAD``.
+
+6.3 Flush of searched stores
+----------------------------
+
+A flush removes the searched stores of its thread whose ROB tag is at or
+after the flush tag. They are the youngest part of the window. In f1 each
+slot inside the window compares its ROB tag with the flush tag, and a store
+in p1 is judged by its entry's kill bit instead, because its slot is not yet
+filled. The marked slots are registered. In f2 the search pointer steps back
+by their number, and the filter takes the counts of all of them, up to
+``SEARCH_AHEAD`` in one cycle, out of their buckets. The store in p1 is left
+out of the decrement because it was never counted. The thread grants no
+search in f1 and f2, and when two flushes of one thread come in consecutive
+cycles, the second leaves out the slots that the first has marked.
+
+A store of the thread dispatched after the flush reaches p1 no earlier than
+five cycles after f2, so the slots are never refilled before their decrement
+and dispatch is not held. ``sq_flush_busy`` is therefore tied low. A filter
+read in f2 still sees the old counts, which can only make a load wait for
+older stores to drain. The ROB tag compare is exact because the ops of a
+thread in flight span fewer than 128 ROB tags.
+
+7. Store drain
+==============
+
+Each thread keeps a send pointer, an ack pointer and an epoch bit. A
+committed store at the send pointer can be offered when the thread does not
+wait for a fill, and the threads take turns when both can. The offer register
+names its entry one-hot and keeps the thread's epoch, and the send pointer
+advances when the offer is loaded. Drains are pipelined, so up to three
+stores of a thread can be between the offer and their response.
+
+An ack frees the entry and advances the ack pointer. A miss or retry rewinds
+the send pointer to the ack pointer and flips the epoch, and the responses of
+drains sent under the old epoch are ignored, because the L1 retries them. A
+miss also makes the thread wait for the fill of its MSHR, or for nothing when
+the fill comes in the same cycle. The following rules keep a waiting thread
+off the port.
+
+1. A thread is not eligible while it waits for its fill.
+2. A thread is not picked in the cycle of its own rewind, whose pick would
+   carry the old epoch.
+3. An offer made before the rewind of its thread is withdrawn in the next
+   cycle, as the drain port allows, and the other thread's store is offered
+   in its place.
+
+The ``fill`` scenario of the store queue unit test (``make unit``) has thread
+0 miss on most drains with fills up to 40 cycles late, while thread 1 keeps
+committing stores that hit. Thread 1 drains 1,876 stores while thread 0
+waits, and none of them takes more than 10 cycles from commit to ack.
+
+8. Predictor details
 ====================
 
 The index is ``PC[11:2] ^ PC[21:12] ^ (PC[1] << 9)``, further XORed with

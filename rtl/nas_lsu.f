@@ -2,6 +2,7 @@
 rtl/nas_rst_sync.v
 rtl/nas_pred_ram.v
 rtl/nas_alloc_pick.v
+rtl/nas_alloc_room.v
 rtl/nas_alloc_count.v
 rtl/nas_alloc.v
 rtl/nas_pred.v
@@ -19,6 +20,7 @@ rtl/nas_sq_search.v
 rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_sq_filter.v
+rtl/nas_sq_operand.v
 rtl/nas_sq.v
 rtl/nas_amo.v
 rtl/nas_lsu.v
