@@ -83,6 +83,9 @@ Code   Use
 7      Store access fault (any of address bits 63 to 56 set)
 =====  ======================================================================
 
+An access that is both misaligned and out of range reports the misaligned
+cause.
+
 4. Ports
 ========
 
