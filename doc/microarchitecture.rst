@@ -441,6 +441,12 @@ pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
 searched.
 
+Each thread has 128 buckets. With 32 buckets and a window of 12 searched
+stores, a load stream with one store in five (``fairness_store_miss`` of
+``make test``) committed 0.605 loads per cycle, because most loads met a count
+left by an unrelated store and waited for the drain. 128 buckets gave 1.133
+and 256 gave 1.303 in the same run. 128 was kept for area.
+
 6.1 Search timing
 -----------------
 

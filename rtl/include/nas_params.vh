@@ -82,8 +82,8 @@ localparam REG_DATA_W       = 64;
 // Ordering checker and filter
 // -----------------------------------------------------------------------------
 localparam SEARCH_AHEAD     = 12;
-localparam FILTER_BUCKETS   = 32;
-localparam FILTER_IDX_W     = 5;
+localparam FILTER_BUCKETS   = 128;
+localparam FILTER_IDX_W     = 7;
 localparam FILTER_CNT_W     = 6;
 localparam FILTER_DEC_W     = 4;
 localparam REPLAY_DELAY     = 3;
