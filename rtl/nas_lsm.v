@@ -14,6 +14,7 @@ module nas_lsm (
     pred_row_wr_d2,
     pred_row_lq_idx_d2,
     pred_row_d2,
+    pred_walk_d2,
     sq_valid,
     sq_completed,
     lsm_sel_c0,
@@ -46,6 +47,7 @@ module nas_lsm (
   input  wire [DISP_SLOTS-1:0]               pred_row_wr_d2;
   input  wire [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_row_d2;
+  input  wire [DISP_SLOTS-1:0]               pred_walk_d2;
   input  wire [SQ_ENTRIES-1:0]               sq_valid;
   input  wire [SQ_ENTRIES-1:0]               sq_completed;
 
@@ -60,6 +62,8 @@ module nas_lsm (
   // ===========================================================================
   reg  [LQ_ENTRIES*SQ_ENTRIES-1:0]           matrix_q;
   reg  [LQ_ENTRIES*LQ_ENTRIES-1:0]           age_q;
+  reg  [LQ_ENTRIES-1:0]                      walk_q;
+  reg  [LD_PIPES-1:0]                        skip_q;
   reg  [LD_PIPES-1:0]                        last_thread_q;
   reg  [LD_PIPES*LQ_ENTRIES-1:0]             grant_q;
   reg  [LD_PIPES-1:0]                        grant_valid_q;
@@ -125,6 +129,7 @@ module nas_lsm (
       wire                  row_wr1;
       wire                  alloc0;
       wire                  alloc1;
+      wire                  walk_next;
 
       assign row     = matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES];
       assign age     = age_q[entry*LQ_ENTRIES+:LQ_ENTRIES];
@@ -137,8 +142,14 @@ module nas_lsm (
       assign row_next = (row_wr0 ? pred_row_d2[0+:SQ_ENTRIES] :
                          row_wr1 ? pred_row_d2[SQ_ENTRIES+:SQ_ENTRIES] : row) & column_keep;
 
-      // ready sees this cycle's clears already
-      assign ready[entry] = lq_issue_ok[entry] & ~|(row & column_keep);
+      // walk flag, kept beside the row
+      assign walk_next = row_wr0 ? pred_walk_d2[0] :
+                         row_wr1 ? pred_walk_d2[1] : walk_q[entry];
+
+      // Ready sees this cycle's clears already. A pipe that skips this cycle
+      // sees none of its entries ready, from a flop.
+      assign ready[entry] = lq_issue_ok[entry] & ~skip_q[entry%LD_PIPES] &
+                            ~|(row & column_keep);
 
       // age row, never older than itself
       assign age_next = (alloc0 ? age_row0 :
@@ -148,9 +159,11 @@ module nas_lsm (
         if (!rst_n) begin
           matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES] <= {SQ_ENTRIES{1'b0}};
           age_q[entry*LQ_ENTRIES+:LQ_ENTRIES]    <= {LQ_ENTRIES{1'b0}};
+          walk_q[entry]                          <= 1'b0;
         end else begin
           matrix_q[entry*SQ_ENTRIES+:SQ_ENTRIES] <= row_next;
           age_q[entry*LQ_ENTRIES+:LQ_ENTRIES]    <= age_next;
+          walk_q[entry]                          <= walk_next;
         end
       end
 
@@ -223,17 +236,32 @@ module nas_lsm (
   endgenerate
 
   // ===========================================================================
-  // Round robin and grant
+  // Walk skip
+  // ===========================================================================
+  // A load with a second predicted store compares it in the cycle after its
+  // FP compare, so its pipe selects nothing in the cycle after its select.
+  wire [LD_PIPES-1:0] skip_next;
+
+  generate
+    for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_skip
+      assign skip_next[pipe] = |(sel[pipe*LQ_ENTRIES+:LQ_ENTRIES] & walk_q);
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Round robin, grant and skip
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_thread_q <= {LD_PIPES{1'b0}};
       grant_q       <= {(LD_PIPES * LQ_ENTRIES) {1'b0}};
       grant_valid_q <= {LD_PIPES{1'b0}};
+      skip_q        <= {LD_PIPES{1'b0}};
     end else begin
       last_thread_q <= (sel_valid & pick_thread) | (~sel_valid & last_thread_q);
       grant_q       <= sel;
       grant_valid_q <= sel_valid;
+      skip_q        <= skip_next;
     end
   end
 

@@ -28,8 +28,11 @@ module nas_pred (
     pred_row_lq_idx_d2,
     pred_row_d2,
     pred_fp_d2,
+    pred_fp1_d2,
+    pred_walk_d2,
     pred_hold_req,
     pred_train_ready,
+    pred_train_pending,
     pred_train_event,
     pred_train_drop_event,
     pred_epoch_count
@@ -76,10 +79,13 @@ module nas_pred (
   output wire [DISP_SLOTS*LQ_IDX_W-1:0]     pred_row_lq_idx_d2;
   output wire [DISP_SLOTS*SQ_ENTRIES-1:0]   pred_row_d2;
   output wire [DISP_SLOTS*SQ_ENTRIES-1:0]   pred_fp_d2;
+  output wire [DISP_SLOTS*SQ_ENTRIES-1:0]   pred_fp1_d2;
+  output wire [DISP_SLOTS-1:0]              pred_walk_d2;
 
   // training and epoch
   output wire                               pred_hold_req;
   output wire                               pred_train_ready;
+  output wire [NAS_THREADS-1:0]             pred_train_pending;
   output wire                               pred_train_event;
   output wire                               pred_train_drop_event;
   output reg  [EPOCH_CNT_W-1:0]             pred_epoch_count;
@@ -100,6 +106,9 @@ module nas_pred (
   // tag space seen by the rotation (tag index bits only)
   localparam ROT_W = TAG_SPAN;
 
+  // levels of the two-deep prefix over the candidate bits
+  localparam PREFIX_LEVELS = $clog2(VEC_W);
+
   // training sequence
   localparam TRAIN_STATE_W = 3;
   localparam [TRAIN_STATE_W-1:0] TRAIN_IDLE   = 3'd0;
@@ -110,6 +119,7 @@ module nas_pred (
 
   genvar slot;
   genvar entry;
+  genvar thread;
 
   // ===========================================================================
   // Epoch timer and counter
@@ -231,6 +241,17 @@ module nas_pred (
   // events
   assign pred_train_event      = train_write1;
   assign pred_train_drop_event = train_take_drop || train_conflict;
+
+  // pending per thread, from the request port and the trainer
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_pending
+      localparam [TID_W-1:0] THREAD_ID = thread;
+
+      assign pred_train_pending[thread] =
+          (lq_train_valid && (lq_train_thread == THREAD_ID)) ||
+          ((train_state_q != TRAIN_IDLE) && (train_thread_q == THREAD_ID));
+    end
+  endgenerate
 
   // next state
   always @(*) begin
@@ -440,31 +461,67 @@ module nas_pred (
         end
       end
 
+      // FP1, the second candidate bit. A log-depth prefix tells each position
+      // whether one or more and two or more candidates sit at or below it, so
+      // FP1 is not searched for behind the FP and D1 gets no deeper.
+      reg  [VEC_W-1:0]       one_up_d1;
+      reg  [VEC_W-1:0]       two_up_d1;
+      wire [VEC_W-1:0]       fp1_hot_d1;
+      wire                   fp1_found_d1;
+      reg  [DIST_W-1:0]      fp1_dist_d1;
+
+      integer level;
+      always @(*) begin
+        one_up_d1 = fp_cand_d1;
+        two_up_d1 = {VEC_W{1'b0}};
+        for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin
+          two_up_d1 = two_up_d1 | (two_up_d1 << (1 << level)) |
+                      (one_up_d1 & (one_up_d1 << (1 << level)));
+          one_up_d1 = one_up_d1 | (one_up_d1 << (1 << level));
+        end
+      end
+
+      assign fp1_hot_d1   = two_up_d1 & ~(two_up_d1 << 1);
+      assign fp1_found_d1 = two_up_d1[VEC_W-1];
+
+      integer hot_idx;
+      always @(*) begin
+        fp1_dist_d1 = {DIST_W{1'b0}};
+        for (hot_idx = 0; hot_idx < VEC_W; hot_idx = hot_idx + 1) begin
+          fp1_dist_d1 = fp1_dist_d1 | ({DIST_W{fp1_hot_d1[hot_idx]}} & hot_idx[DIST_W-1:0]);
+        end
+      end
+
       // Vector and FP-found are reset and loaded every cycle, so an idle lane
       // carries zeros into D2 and its row and FP outputs stay zero.
       reg [VEC_W-1:0]    vec_d2;
       reg                fp_found_d2;
+      reg                fp1_found_d2;
       reg [DIST_W-1:0]   fp_dist_d2;
+      reg [DIST_W-1:0]   fp1_dist_d2;
       reg [TID_W-1:0]    thread_d2;
       reg [TAG_W-1:0]    tail_d2;
       reg [LQ_IDX_W-1:0] lq_idx_d2;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          vec_d2      <= {VEC_W{1'b0}};
-          fp_found_d2 <= 1'b0;
+          vec_d2       <= {VEC_W{1'b0}};
+          fp_found_d2  <= 1'b0;
+          fp1_found_d2 <= 1'b0;
         end else begin
-          vec_d2      <= vec_d1;
-          fp_found_d2 <= fp_found_d1;
+          vec_d2       <= vec_d1;
+          fp_found_d2  <= fp_found_d1;
+          fp1_found_d2 <= fp1_found_d1;
         end
       end
 
       always @(posedge clk) begin
         if (ld_valid_d1[slot]) begin
-          fp_dist_d2 <= fp_dist_d1;
-          thread_d2  <= thread_d1;
-          tail_d2    <= tail_d1;
-          lq_idx_d2  <= lq_idx_d1;
+          fp_dist_d2  <= fp_dist_d1;
+          fp1_dist_d2 <= fp1_dist_d1;
+          thread_d2   <= thread_d1;
+          tail_d2     <= tail_d1;
+          lq_idx_d2   <= lq_idx_d1;
         end
       end
 
@@ -478,6 +535,7 @@ module nas_pred (
       reg  [ROT_W-1:0]   vec_rev_d2;
       reg  [ROT_W-1:0]   rot_d2;
       wire [TAG_W-1:0]   fp_tag_d2;
+      wire [TAG_W-1:0]   fp1_tag_d2;
 
       integer rev_idx;
       always @(*) begin
@@ -498,8 +556,9 @@ module nas_pred (
         end
       end
 
-      // FP tag = tail - 1 - distance
-      assign fp_tag_d2 = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp_dist_d2};
+      // FP and FP1 tags = tail - 1 - distance
+      assign fp_tag_d2  = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp_dist_d2};
+      assign fp1_tag_d2 = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp1_dist_d2};
 
       // -----------------------------------------------------------------------
       // D2: SQ entry map
@@ -521,7 +580,13 @@ module nas_pred (
 
         assign pred_fp_d2[slot*SQ_ENTRIES+entry] =
             entry_mine && fp_found_d2 && (entry_tag == fp_tag_d2);
+
+        assign pred_fp1_d2[slot*SQ_ENTRIES+entry] =
+            entry_mine && fp1_found_d2 && (entry_tag == fp1_tag_d2);
       end
+
+      // walk flag, only for an FP1 store still in the SQ
+      assign pred_walk_d2[slot] = |pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
 
     end
   endgenerate

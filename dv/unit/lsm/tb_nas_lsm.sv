@@ -27,6 +27,7 @@ module tb_nas_lsm;
   logic [DISP_SLOTS-1:0]             pred_row_wr_d2;
   logic [DISP_SLOTS*LQ_IDX_W-1:0]    pred_row_lq_idx_d2;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0]  pred_row_d2;
+  logic [DISP_SLOTS-1:0]             pred_walk_d2;
   logic [SQ_ENTRIES-1:0]             sq_valid;
   logic [SQ_ENTRIES-1:0]             sq_completed;
   wire  [LD_PIPES*LQ_ENTRIES-1:0]    lsm_sel_c0;
@@ -47,6 +48,7 @@ module tb_nas_lsm;
       .pred_row_wr_d2    (pred_row_wr_d2),
       .pred_row_lq_idx_d2(pred_row_lq_idx_d2),
       .pred_row_d2       (pred_row_d2),
+      .pred_walk_d2      (pred_walk_d2),
       .sq_valid          (sq_valid),
       .sq_completed      (sq_completed),
       .lsm_sel_c0        (lsm_sel_c0),
@@ -181,6 +183,7 @@ module tb_nas_lsm;
     disp_thread = '0; alloc_lq_wr_d0 = '0; alloc_lq_idx_d0 = '0;
     lq_valid = '0; lq_thread = '0; lq_issue_ok = '0;
     pred_row_wr_d2 = '0; pred_row_lq_idx_d2 = '0; pred_row_d2 = '0;
+    pred_walk_d2 = '0;
     sq_valid = '0; sq_completed = '0;
     rst_n = 1'b1;
     #1;

@@ -56,8 +56,11 @@ module tb_nas_pred;
   logic [DISP_SLOTS*LQ_IDX_W-1:0]   pred_row_lq_idx_d2;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_row_d2;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp_d2;
+  logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp1_d2;
+  logic [DISP_SLOTS-1:0]            pred_walk_d2;
   logic                             pred_hold_req;
   logic                             pred_train_ready;
+  logic [NAS_THREADS-1:0]           pred_train_pending;
   logic                             pred_train_event;
   logic                             pred_train_drop_event;
   logic [EPOCH_CNT_W-1:0]           pred_epoch_count;
@@ -88,8 +91,11 @@ module tb_nas_pred;
       .pred_row_lq_idx_d2   (pred_row_lq_idx_d2),
       .pred_row_d2          (pred_row_d2),
       .pred_fp_d2           (pred_fp_d2),
+      .pred_fp1_d2          (pred_fp1_d2),
+      .pred_walk_d2         (pred_walk_d2),
       .pred_hold_req        (pred_hold_req),
       .pred_train_ready     (pred_train_ready),
+      .pred_train_pending   (pred_train_pending),
       .pred_train_event     (pred_train_event),
       .pred_train_drop_event(pred_train_drop_event),
       .pred_epoch_count     (pred_epoch_count)
