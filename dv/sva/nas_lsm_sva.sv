@@ -8,6 +8,9 @@ module nas_lsm_sva (
     lq_valid,
     lq_thread,
     lq_issue_ok,
+    pred_row_wr_d2,
+    pred_row_lq_idx_d2,
+    pred_walk_d2,
     sq_valid,
     sq_completed,
     lsm_sel_c0,
@@ -23,14 +26,18 @@ module nas_lsm_sva (
 `include "nas_defs.vh"
 
   // Cycles within which the oldest ready load of a thread is selected while
-  // it stays ready and oldest on its pipe
-  localparam SELECT_BOUND = 2;
+  // it stays ready and oldest on its pipe: a skip, the other thread's walk
+  // load, a second skip, then this load
+  localparam SELECT_BOUND = 4;
 
   input wire                             clk;
   input wire                             rst_n;
   input wire [LQ_ENTRIES-1:0]            lq_valid;
   input wire [LQ_ENTRIES-1:0]            lq_thread;
   input wire [LQ_ENTRIES-1:0]            lq_issue_ok;
+  input wire [DISP_SLOTS-1:0]            pred_row_wr_d2;
+  input wire [DISP_SLOTS*LQ_IDX_W-1:0]   pred_row_lq_idx_d2;
+  input wire [DISP_SLOTS-1:0]            pred_walk_d2;
   input wire [SQ_ENTRIES-1:0]            sq_valid;
   input wire [SQ_ENTRIES-1:0]            sq_completed;
   input wire [LD_PIPES*LQ_ENTRIES-1:0]   lsm_sel_c0;
@@ -111,6 +118,28 @@ module nas_lsm_sva (
   end
 
   // ===========================================================================
+  // Walk flags and skips
+  // ===========================================================================
+  // The flag of each entry as last written with its row, and per pipe
+  // whether the previous cycle selected a flagged load.
+  logic [LQ_ENTRIES-1:0] walk_view;
+  logic [LD_PIPES-1:0]   walk_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_view  <= '0;
+      walk_sel_q <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        walk_sel_q[p] <= |(lsm_sel_c0[p*LQ_ENTRIES+:LQ_ENTRIES] & walk_view);
+      end
+      for (int s = DISP_SLOTS - 1; s >= 0; s--) begin
+        if (pred_row_wr_d2[s]) walk_view[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] <= pred_walk_d2[s];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Matrices
   // ===========================================================================
   a_column_cleared: assert property (@(posedge clk) disable iff (!rst_n) !column_error);
@@ -132,7 +161,9 @@ module nas_lsm_sva (
       a_sel_oldest: assert property (@(posedge clk) disable iff (!rst_n)
           (lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES] & ~oldest_view) == '0);
       a_work_conserving: assert property (@(posedge clk) disable iff (!rst_n)
-          |has_view[pipe*NAS_THREADS+:NAS_THREADS] |-> lsm_sel_valid_c0[pipe]);
+          |has_view[pipe*NAS_THREADS+:NAS_THREADS] && !walk_sel_q[pipe] |-> lsm_sel_valid_c0[pipe]);
+      a_walk_skip: assert property (@(posedge clk) disable iff (!rst_n)
+          walk_sel_q[pipe] |-> !lsm_sel_valid_c0[pipe]);
       a_grant: assert property (@(posedge clk) disable iff (!rst_n)
           lsm_grant_c1[pipe*LQ_ENTRIES+:LQ_ENTRIES] == $past(lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES]) &&
           lsm_grant_valid_c1[pipe] == $past(lsm_sel_valid_c0[pipe]));
@@ -143,8 +174,9 @@ module nas_lsm_sva (
             &has_view[pipe*NAS_THREADS+:NAS_THREADS] && last_thread_q[pipe] == thread |->
             !served_view[pipe*NAS_THREADS+thread]);
         a_thread_bound: assert property (@(posedge clk) disable iff (!rst_n)
-            has_view[pipe*NAS_THREADS+thread] && !served_view[pipe*NAS_THREADS+thread] |=>
-            !has_view[pipe*NAS_THREADS+thread] || served_view[pipe*NAS_THREADS+thread]);
+            (has_view[pipe*NAS_THREADS+thread] && !served_view[pipe*NAS_THREADS+thread])
+            [* SELECT_BOUND - 1] ##1 has_view[pipe*NAS_THREADS+thread] |->
+            served_view[pipe*NAS_THREADS+thread]);
       end
     end
 

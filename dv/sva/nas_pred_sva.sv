@@ -25,8 +25,11 @@ module nas_pred_sva (
     pred_row_lq_idx_d2,
     pred_row_d2,
     pred_fp_d2,
+    pred_fp1_d2,
+    pred_walk_d2,
     pred_hold_req,
     pred_train_ready,
+    pred_train_pending,
     pred_train_event,
     pred_train_drop_event,
     pred_epoch_count,
@@ -68,8 +71,11 @@ module nas_pred_sva (
   input logic [DISP_SLOTS*LQ_IDX_W-1:0]   pred_row_lq_idx_d2;
   input logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_row_d2;
   input logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp_d2;
+  input logic [DISP_SLOTS*SQ_ENTRIES-1:0] pred_fp1_d2;
+  input logic [DISP_SLOTS-1:0]            pred_walk_d2;
   input logic                             pred_hold_req;
   input logic                             pred_train_ready;
+  input logic [NAS_THREADS-1:0]           pred_train_pending;
   input logic                             pred_train_event;
   input logic                             pred_train_drop_event;
   input logic [EPOCH_CNT_W-1:0]           pred_epoch_count;
@@ -151,22 +157,50 @@ module nas_pred_sva (
     for (slot = 0; slot < DISP_SLOTS; slot = slot + 1) begin : g_slot
       wire [SQ_ENTRIES-1:0] row;
       wire [SQ_ENTRIES-1:0] fp;
+      wire [SQ_ENTRIES-1:0] fp1;
+      logic [TAG_W-1:0]     fp_dist;
+      logic [TAG_W-1:0]     fp1_dist;
       wire [TAG_W-1:0]      tail;
       wire [TID_W-1:0]      thread;
       wire [DIST_W-1:0]     count;
 
       assign row    = pred_row_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
       assign fp     = pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
+      assign fp1    = pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
       assign tail   = tail_d2[slot*TAG_W+:TAG_W];
       assign thread = thread_d2[slot*TID_W+:TID_W];
       assign count  = count_d2[slot*DIST_W+:DIST_W];
 
+      // distances of the FP and FP1 stores from the load's store tail
+      always_comb begin
+        fp_dist  = '0;
+        fp1_dist = '0;
+        for (int e = 0; e < SQ_ENTRIES; e++) begin
+          if (fp[e]) fp_dist |= tail - 1'b1 - sq_tag[e*TAG_W+:TAG_W];
+          if (fp1[e]) fp1_dist |= tail - 1'b1 - sq_tag[e*TAG_W+:TAG_W];
+        end
+      end
+
       a_fp_onehot :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp));
 
+      a_fp1_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp1));
+
+      a_fp1_not_fp :
+      assert property (@(posedge clk) disable iff (!rst_n) (fp1 & fp) == '0);
+
+      a_fp1_older :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (fp != '0) && (fp1 != '0) |-> (fp1_dist > fp_dist));
+
+      a_walk_flag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pred_walk_d2[slot] == (fp1 != '0));
+
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !pred_row_wr_d2[slot] |-> (row == '0) && (fp == '0));
+          !pred_row_wr_d2[slot] |-> (row == '0) && (fp == '0) && (fp1 == '0));
 
       a_row_wr_timing :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,7 +213,7 @@ module nas_pred_sva (
 
       a_invalid_entry_empty :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pred_row_wr_d2[slot] && !entry_used_d2[slot] |-> (row == '0) && (fp == '0));
+          pred_row_wr_d2[slot] && !entry_used_d2[slot] |-> (row == '0) && (fp == '0) && (fp1 == '0));
 
       for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin : g_entry
         wire [TAG_W-1:0] entry_tag;
@@ -195,6 +229,15 @@ module nas_pred_sva (
         a_fp_target :
         assert property (@(posedge clk) disable iff (!rst_n)
             fp[entry] |-> entry_mine && (entry_dist < {1'b0, count}));
+
+        a_fp1_target :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fp1[entry] |-> entry_mine && entry_age[TAG_W-1] && (entry_dist < {1'b0, count}));
+
+        // the FP1 store is predicted, so it is in the row until it completes
+        a_fp1_in_row :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fp1[entry] && !sq_completed[entry] |-> row[entry]);
 
         a_row_target :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -285,6 +328,46 @@ module nas_pred_sva (
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       pred_hold_req |-> (pending_q == 2'd1));
+
+  // ===========================================================================
+  // Training pending per thread
+  // ===========================================================================
+  // A taken request is with the trainer until its write or drop event. A
+  // request dropped when taken has its drop event in the taking cycle.
+  logic             busy_q;
+  logic [TID_W-1:0] busy_thread_q;
+  wire              busy_end;
+
+  assign busy_end = busy_q &&
+                    (pred_train_event || (pred_train_drop_event && !(train_take && !train_keep)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q        <= 1'b0;
+      busy_thread_q <= '0;
+    end else begin
+      busy_q <= (busy_q && !busy_end) || train_keep;
+      if (train_keep) busy_thread_q <= lq_train_thread;
+    end
+  end
+
+  a_pending_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_train_valid |-> pred_train_pending[lq_train_thread]);
+
+  a_pending_trainer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q |-> pred_train_pending[busy_thread_q]);
+
+  genvar thread;
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_thread
+      a_pending_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pred_train_pending[thread] |->
+          (lq_train_valid && (lq_train_thread == thread)) || (busy_q && (busy_thread_q == thread)));
+    end
+  endgenerate
 
   // request fields seen at the table writes
   logic [TID_W-1:0]      req_thread_q;

@@ -6,3 +6,4 @@ dv/sva/nas_lq_sva.sv
 dv/sva/nas_ldpipe_sva.sv
 dv/sva/nas_sq_sva.sv
 dv/sva/nas_amo_sva.sv
+dv/sva/nas_lsu_sva.sv

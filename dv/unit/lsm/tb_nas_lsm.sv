@@ -68,10 +68,15 @@ module tb_nas_lsm;
   localparam SQ_WAITING   = 1;
   localparam SQ_DONE      = 2;
 
+  // Passed-over cycles allowed in a row for the oldest ready load of a
+  // thread: a skip, the other thread's walk load and a second skip
+  localparam PASS_LIMIT = 3;
+
   typedef struct {
     int idx;
     int due;
     logic [SQ_ENTRIES-1:0] row;
+    bit walk;
   } row_wr_t;
 
   bit                      valid_m    [LQ_ENTRIES];
@@ -82,6 +87,8 @@ module tb_nas_lsm;
   bit                      addr_m     [LQ_ENTRIES];
   bit                      issued_m   [LQ_ENTRIES];
   logic [SQ_ENTRIES-1:0]   row_m      [LQ_ENTRIES];
+  bit                      walk_m     [LQ_ENTRIES];
+  bit                      skip_m     [LD_PIPES];
   int                      wait_m     [LQ_ENTRIES];
   int                      sq_state   [SQ_ENTRIES];
   int                      last_m     [LD_PIPES];
@@ -102,6 +109,10 @@ module tb_nas_lsm;
   int stat_allocs;
   int stat_deallocs;
   int stat_clear_vs_write;
+  int stat_walk_sel;
+  int stat_skips;
+  int stat_skip_ready;
+  int stat_limit_hits;
 
   // knobs
   int pct_alloc;
@@ -109,6 +120,7 @@ module tb_nas_lsm;
   int pct_sq_done;
   int pct_dealloc;
   int pct_replay;
+  int pct_walk;
   int thread_bias;
 
   task automatic fail(input string msg);
@@ -121,21 +133,21 @@ module tb_nas_lsm;
     case (p)
       0: begin
         pct_alloc = 60; pct_row_bit = 4; pct_sq_done = 8; pct_dealloc = 6; pct_replay = 30;
-        thread_bias = 50;
+        pct_walk = 20; thread_bias = 50;
       end
       1: begin
         // heavy rows and slow completion, so loads wait on columns
         pct_alloc = 70; pct_row_bit = 15; pct_sq_done = 2; pct_dealloc = 4; pct_replay = 50;
-        thread_bias = 50;
+        pct_walk = 0; thread_bias = 50;
       end
       2: begin
         // one thread mostly, many replays
         pct_alloc = 80; pct_row_bit = 2; pct_sq_done = 10; pct_dealloc = 5; pct_replay = 70;
-        thread_bias = 90;
+        pct_walk = 50; thread_bias = 90;
       end
       default: begin
         pct_alloc = 90; pct_row_bit = 1; pct_sq_done = 20; pct_dealloc = 10; pct_replay = 80;
-        thread_bias = 50;
+        pct_walk = 70; thread_bias = 50;
       end
     endcase
   endtask
@@ -149,10 +161,14 @@ module tb_nas_lsm;
       addr_m[i]    = 1'b0;
       issued_m[i]  = 1'b0;
       row_m[i]     = '0;
+      walk_m[i]    = 1'b0;
       wait_m[i]    = 0;
     end
     for (int c = 0; c < n_sq; c++) sq_state[c] = SQ_FREE;
-    for (int p = 0; p < LD_PIPES; p++) last_m[p] = 0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      last_m[p] = 0;
+      skip_m[p] = 1'b0;
+    end
     sel_prev       = '0;
     sel_valid_prev = '0;
     row_wr_q.delete();
@@ -177,6 +193,7 @@ module tb_nas_lsm;
     errors = 0;
     stat_issued = 0; stat_both_ready = 0; stat_rr_switch = 0; stat_blocked_cycles = 0;
     stat_max_wait = 0; stat_allocs = 0; stat_deallocs = 0; stat_clear_vs_write = 0;
+    stat_walk_sel = 0; stat_skips = 0; stat_skip_ready = 0; stat_limit_hits = 0;
     seq_next = 0;
     model_reset();
     set_phase(0);
@@ -264,6 +281,7 @@ module tb_nas_lsm;
 
       // row writes of loads allocated two cycles ago
       pred_row_wr_d2 = '0;
+      pred_walk_d2   = '0;
       for (int s = 0; s < DISP_SLOTS; s++) begin
         if (row_wr_q.size() > 0 && row_wr_q[0].due == cycle) begin
           row_wr_t wr;
@@ -271,6 +289,7 @@ module tb_nas_lsm;
           pred_row_wr_d2[s] = 1'b1;
           pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W] = wr.idx;
           pred_row_d2[s*SQ_ENTRIES+:SQ_ENTRIES]    = wr.row;
+          pred_walk_d2[s]                          = wr.walk;
           if ((wr.row & ~keep) != '0) stat_clear_vs_write++;
         end
       end
@@ -302,13 +321,17 @@ module tb_nas_lsm;
         has[1] = (best[1] >= 0);
         exp_pick[p] = (has[0] && has[1]) ? 1 - last_m[p] : (has[1] ? 1 : 0);
         if (has[0] && has[1]) stat_both_ready++;
-        if (has[0] || has[1]) begin
+        if (skip_m[p]) begin
+          // the cycle after a walk load's select is left empty
+          stat_skips++;
+          if (has[0] || has[1]) stat_skip_ready++;
+        end else if (has[0] || has[1]) begin
           exp_sel_valid[p] = 1'b1;
           exp_sel[p*LQ_ENTRIES+best[exp_pick[p]]] = 1'b1;
         end
         // the oldest ready load of each thread that is passed over waits
         for (int t = 0; t < NAS_THREADS; t++) begin
-          if (has[t] && exp_pick[p] != t) begin
+          if (has[t] && (skip_m[p] || exp_pick[p] != t)) begin
             passed[best[t]] = 1'b1;
             stat_blocked_cycles++;
           end
@@ -317,9 +340,15 @@ module tb_nas_lsm;
 
       // runs of consecutive cycles in which an entry is passed over
       for (int i = 0; i < n_lq; i++) begin
+        bit selected_now;
+        selected_now = 1'b0;
+        for (int p = 0; p < LD_PIPES; p++) if (exp_sel[p*LQ_ENTRIES+i]) selected_now = 1'b1;
+        if (selected_now && wait_m[i] == PASS_LIMIT) stat_limit_hits++;
         wait_m[i] = passed[i] ? wait_m[i] + 1 : 0;
         if (wait_m[i] > stat_max_wait) stat_max_wait = wait_m[i];
-        if (wait_m[i] >= 2) fail($sformatf("entry %0d passed over twice in a row", i));
+        if (wait_m[i] > PASS_LIMIT) begin
+          fail($sformatf("entry %0d passed over %0d times in a row", i, wait_m[i]));
+        end
       end
 
       if (lsm_sel_c0 != exp_sel) begin
@@ -346,9 +375,16 @@ module tb_nas_lsm;
       // Update the model to the end of this cycle
       // -----------------------------------------------------------------------
       for (int p = 0; p < LD_PIPES; p++) begin
+        skip_m[p] = 1'b0;
         if (exp_sel_valid[p]) begin
           if (last_m[p] != exp_pick[p]) stat_rr_switch++;
           last_m[p] = exp_pick[p];
+          for (int i = p; i < n_lq; i += LD_PIPES) begin
+            if (exp_sel[p*LQ_ENTRIES+i] && walk_m[i]) begin
+              skip_m[p] = 1'b1;
+              stat_walk_sel++;
+            end
+          end
         end
       end
       sel_prev       = lsm_sel_c0;
@@ -360,6 +396,7 @@ module tb_nas_lsm;
           int i;
           i = pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W];
           row_m[i]     = pred_row_d2[s*SQ_ENTRIES+:SQ_ENTRIES];
+          walk_m[i]    = pred_walk_d2[s];
           written_m[i] = valid_m[i];
         end
       end
@@ -400,6 +437,7 @@ module tb_nas_lsm;
           wr.idx       = i;
           wr.due       = cycle + 2;
           for (int c = 0; c < n_sq; c++) wr.row[c] = ($urandom_range(0, 99) < pct_row_bit);
+          wr.walk      = ($urandom_range(0, 99) < pct_walk);
           row_wr_q.push_back(wr);
           stat_allocs++;
         end
@@ -425,7 +463,10 @@ module tb_nas_lsm;
     $display("oldest-ready passed over %0d times, longest run %0d cycle(s)",
              stat_blocked_cycles, stat_max_wait);
     $display("row writes with cleared columns %0d", stat_clear_vs_write);
-    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0) begin
+    $display("walk selects %0d, skipped cycles %0d (%0d with a ready load), selects after %0d passes %0d",
+             stat_walk_sel, stat_skips, stat_skip_ready, PASS_LIMIT, stat_limit_hits);
+    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0 ||
+        stat_skip_ready == 0 || stat_limit_hits == 0) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin

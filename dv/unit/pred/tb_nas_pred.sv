@@ -141,6 +141,8 @@ module tb_nas_pred;
   bit [VEC_W-1:0]  p2_vec    [DISP_SLOTS];
   bit              p2_found  [DISP_SLOTS];
   int              p2_dist   [DISP_SLOTS];
+  bit              p2_found1 [DISP_SLOTS];
+  int              p2_dist1  [DISP_SLOTS];
 
   // store queue: per-thread tag window over physical entries
   int              st_head    [NAS_THREADS];
@@ -156,12 +158,30 @@ module tb_nas_pred;
   int              clear_percent;
   int              withdraw_percent;
   int              withdrawn;
+  int              withdrawn_thread;
+  bit              sq_frozen;
+
+  // training pending, and the falls counted by cause
+  localparam FALL_NONE     = -1;
+  localparam FALL_WITHDRAW = 0;
+  localparam FALL_CONFLICT = 1;
+  localparam FALL_DISABLED = 2;
+  int              drop_watch;
+  bit              drop_watch_thread;
+  int              pend_wait_other;
+  int              pend_fall [3];
+
+  // FP, FP1 and walk flag of the last slot 0 load
+  bit [SQ_ENTRIES-1:0] seen_fp;
+  bit [SQ_ENTRIES-1:0] seen_fp1;
+  bit                  seen_walk;
 
   // bookkeeping
   int              errors;
   int              rows_checked;
   int              rows_nonzero;
   int              fps_found;
+  int              fp1s_found;
   int              trains_done;
   int              drops_seen;
   int              bumps_mid_train;
@@ -233,6 +253,7 @@ module tb_nas_pred;
 
   // one store allocation, drain and a few completions per call
   task automatic sq_step();
+    if (sq_frozen) return;
     for (int t = 0; t < NAS_THREADS; t++) begin
       int live;
       live = (st_tail[t] - st_head[t]) & 127;
@@ -314,6 +335,9 @@ module tb_nas_pred;
   bit           directed_load  [DISP_SLOTS];
   longint       directed_pc    [DISP_SLOTS];
   bit           directed_thread[DISP_SLOTS];
+  bit           directed_fixed;
+  int           directed_tail;
+  int           directed_count;
 
   task automatic drive();
     bit allow;
@@ -352,6 +376,8 @@ module tb_nas_pred;
       bit              thread;
       longint unsigned pc;
       bit              load;
+      bit              fixed;
+      fixed = directed_load[s] && directed_fixed;
       if (directed_load[s]) begin
         load   = allow;
         thread = directed_thread[s];
@@ -370,12 +396,17 @@ module tb_nas_pred;
       alloc_store_tag_d0[s*TAG_W+:TAG_W]   = 7'(st_tail[thread]);
       alloc_store_count_d0[s*DIST_W+:DIST_W] =
           6'($urandom_range(0, 3) == 0 ? $urandom_range(0, 36) : ((st_tail[thread] - st_head[thread]) & 127));
+      if (fixed) begin
+        alloc_store_tag_d0[s*TAG_W+:TAG_W]     = TAG_W'(directed_tail);
+        alloc_store_count_d0[s*DIST_W+:DIST_W] = DIST_W'(directed_count);
+      end
     end
 
     // training request, held until taken or withdrawn as by a flush
     if (lq_train_valid && $urandom_range(0, 99) < withdraw_percent) begin
       lq_train_valid = 0;
       withdrawn++;
+      withdrawn_thread = int'(lq_train_thread);
     end
     if (!lq_train_valid && want_train) begin
       lq_train_valid    = 1;
@@ -410,8 +441,10 @@ module tb_nas_pred;
     for (int s = 0; s < DISP_SLOTS; s++) begin
       bit [SQ_ENTRIES-1:0] exp_row;
       bit [SQ_ENTRIES-1:0] exp_fp;
+      bit [SQ_ENTRIES-1:0] exp_fp1;
       exp_row = '0;
       exp_fp  = '0;
+      exp_fp1 = '0;
       if (p2_valid[s]) begin
         for (int e = 0; e < SQ_ENTRIES; e++) begin
           int  tag;
@@ -424,6 +457,7 @@ module tb_nas_pred;
           mine  = sq_valid[e] && (sq_thread[e] == p2_thread[s]);
           exp_row[e] = mine && older && !sq_completed[e] && distance < VEC_W && p2_vec[s][distance];
           exp_fp[e]  = mine && p2_found[s] && (distance == p2_dist[s]);
+          exp_fp1[e] = mine && p2_found1[s] && (distance == p2_dist1[s]);
         end
       end
       if (pred_row_wr_d2[s] !== p2_valid[s]) fail($sformatf("slot %0d row write %0b", s, pred_row_wr_d2[s]));
@@ -433,10 +467,20 @@ module tb_nas_pred;
         fail($sformatf("slot %0d row %h expected %h", s, pred_row_d2[s*SQ_ENTRIES+:SQ_ENTRIES], exp_row));
       if (pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES] !== exp_fp)
         fail($sformatf("slot %0d fp %h expected %h", s, pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES], exp_fp));
+      if (pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES] !== exp_fp1)
+        fail($sformatf("slot %0d fp1 %h expected %h", s, pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES], exp_fp1));
+      if (pred_walk_d2[s] !== (exp_fp1 != 0))
+        fail($sformatf("slot %0d walk flag %0b expected %0b", s, pred_walk_d2[s], exp_fp1 != 0));
+      if (s == 0 && p2_valid[s]) begin
+        seen_fp   = pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES];
+        seen_fp1  = pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES];
+        seen_walk = pred_walk_d2[s];
+      end
       if (p2_valid[s]) begin
         rows_checked++;
         if (exp_row != 0) rows_nonzero++;
         if (exp_fp != 0) fps_found++;
+        if (exp_fp1 != 0) fp1s_found++;
       end
     end
 
@@ -451,12 +495,19 @@ module tb_nas_pred;
       hit = p1_valid[s] && ref_valid[p1_hash[s]] && (ref_thread[p1_hash[s]] == p1_thread[s]);
       vec = hit ? ref_vec[p1_hash[s]] : '0;
       p2_vec[s]   = vec;
-      p2_found[s] = 0;
-      p2_dist[s]  = 0;
-      for (int k = VEC_W - 1; k >= 0; k--) begin
+      p2_found[s]  = 0;
+      p2_dist[s]   = 0;
+      p2_found1[s] = 0;
+      p2_dist1[s]  = 0;
+      for (int k = 0; k < VEC_W; k++) begin
         if (vec[k] && k < p1_count[s]) begin
-          p2_found[s] = 1;
-          p2_dist[s]  = k;
+          if (!p2_found[s]) begin
+            p2_found[s] = 1;
+            p2_dist[s]  = k;
+          end else if (!p2_found1[s]) begin
+            p2_found1[s] = 1;
+            p2_dist1[s]  = k;
+          end
         end
       end
       p1_valid[s]  = alloc_lq_wr_d0[s];
@@ -476,8 +527,28 @@ module tb_nas_pred;
     if ($isunknown({pred_hold_req, pred_train_ready, pred_train_event, pred_train_drop_event}))
       fail("unknown training control output");
 
-    // training completion
+    // Training pending: the request on the port and the one with the trainer.
+    // Falls after a drop or a withdrawal are counted when they are seen.
     take = lq_train_valid && pred_train_ready;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      bit exp_pending;
+      exp_pending = (lq_train_valid && lq_train_thread == t) || (tr_busy && tr_thread == t);
+      if (pred_train_pending[t] !== exp_pending)
+        fail($sformatf("thread %0d training pending %0b expected %0b", t, pred_train_pending[t], exp_pending));
+    end
+    if (lq_train_valid && !pred_train_ready && tr_busy && tr_thread != lq_train_thread &&
+        (&pred_train_pending))
+      pend_wait_other++;
+    if (drop_watch != FALL_NONE && !pred_train_pending[drop_watch_thread]) pend_fall[drop_watch]++;
+    drop_watch = FALL_NONE;
+    if (withdrawn_thread >= 0 && !pred_train_pending[withdrawn_thread]) pend_fall[FALL_WITHDRAW]++;
+    withdrawn_thread = -1;
+    if (pred_train_drop_event) begin
+      drop_watch        = (take && !csr_train_enable) ? FALL_DISABLED : FALL_CONFLICT;
+      drop_watch_thread = (take && !csr_train_enable) ? lq_train_thread : tr_thread;
+    end
+
+    // training completion
     if (pred_train_event) begin
       if (!tr_busy) fail("train write with no request");
       else begin
@@ -627,6 +698,107 @@ module tb_nas_pred;
                      ref_thread[idx], ref_vec[idx]));
   endtask
 
+  // ===========================================================================
+  // Second predicted store
+  // ===========================================================================
+  int walk_cases;
+
+  // The thread's stores take every tag from tail - 1 down to tail - count in
+  // scattered entries, some completed, and the other thread's stores take the
+  // same tags in the entries left over.
+  task automatic sq_place(bit thread, int tail, int count);
+    int order [SQ_ENTRIES];
+    for (int e = 0; e < SQ_ENTRIES; e++) order[e] = e;
+    for (int e = SQ_ENTRIES - 1; e > 0; e--) begin
+      int pick;
+      int swap;
+      pick        = $urandom_range(0, e);
+      swap        = order[e];
+      order[e]    = order[pick];
+      order[pick] = swap;
+    end
+    sq_frozen = 1;
+    for (int k = 0; k < SQ_ENTRIES; k++) begin
+      int e;
+      e                      = order[k];
+      entry_busy[e]          = 0;
+      sq_valid[e]            = 1;
+      sq_thread[e]           = (k < count) ? thread : !thread;
+      sq_tag[e*TAG_W+:TAG_W] = TAG_W'(tail - 1 - ((k < count) ? k : k - count));
+      sq_completed[e]        = ($urandom_range(0, 3) == 0);
+    end
+  endtask
+
+  function automatic bit [SQ_ENTRIES-1:0] entry_at(bit thread, int tail, int distance);
+    bit [SQ_ENTRIES-1:0] hot;
+    hot = '0;
+    if (distance < 0) return hot;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (sq_valid[e] && sq_thread[e] == thread && sq_tag[e*TAG_W+:TAG_W] == TAG_W'(tail - 1 - distance))
+        hot[e] = 1;
+    end
+    return hot;
+  endfunction
+
+  // A load trained with up to three distances (-1 for none). The store at
+  // distance gone_dist leaves the SQ before the load is dispatched. The FP
+  // and FP1 distances that the load must get are given, -1 for none.
+  task automatic walk_case(string what, bit thread, int idx, int tail, int count,
+                           int dist_a, int dist_b, int dist_c, int gone_dist,
+                           int exp_fp_dist, int exp_fp1_dist);
+    bit [SQ_ENTRIES-1:0] exp_fp;
+    bit [SQ_ENTRIES-1:0] exp_fp1;
+    sq_place(thread, tail, count);
+    if (dist_a >= 0) train(thread, PRED_IDX_W'(idx), DIST_W'(dist_a));
+    if (dist_b >= 0) train(thread, PRED_IDX_W'(idx), DIST_W'(dist_b));
+    if (dist_c >= 0) train(thread, PRED_IDX_W'(idx), DIST_W'(dist_c));
+    sq_valid = sq_valid & ~entry_at(thread, tail, gone_dist);
+    exp_fp   = entry_at(thread, tail, exp_fp_dist);
+    exp_fp1  = entry_at(thread, tail, exp_fp1_dist);
+
+    directed_fixed = 1;
+    directed_tail  = tail;
+    directed_count = count;
+    seen_fp        = '0;
+    seen_fp1       = '0;
+    seen_walk      = 0;
+    load_at(thread, idx);
+    directed_fixed = 0;
+
+    if (seen_fp != exp_fp || seen_fp1 != exp_fp1 || seen_walk != (exp_fp1 != 0))
+      fail($sformatf("%s: fp %h fp1 %h walk %0b, expected %h %h %0b", what, seen_fp, seen_fp1,
+                     seen_walk, exp_fp, exp_fp1, exp_fp1 != 0));
+    if ((exp_fp1_dist >= 0 && exp_fp1_dist != gone_dist) != (exp_fp1 != 0))
+      fail($sformatf("%s: the placed queue has no store at the expected FP1", what));
+    walk_cases++;
+  endtask
+
+  // ===========================================================================
+  // Training pending
+  // ===========================================================================
+  // A request of thread 0 is taken, and one of thread 1 is presented behind
+  // it while the trainer is still busy. With withdraw set, the second request
+  // is withdrawn one cycle after it appears.
+  task automatic train_behind(int idx, bit withdraw);
+    want_train        = 1;
+    next_train_thread = 0;
+    next_train_idx    = PRED_IDX_W'(idx);
+    next_train_dist   = DIST_W'(1);
+    cycle();
+    while (want_train || lq_train_valid) cycle();
+    want_train        = 1;
+    next_train_thread = 1;
+    next_train_idx    = PRED_IDX_W'(idx + 1);
+    next_train_dist   = DIST_W'(2);
+    cycle();
+    if (withdraw) begin
+      withdraw_percent = 100;
+      cycle();
+      withdraw_percent = 0;
+    end
+    while (lq_train_valid || tr_busy || want_train || pred_hold_req) cycle();
+  endtask
+
   int drops_before;
 
   initial begin
@@ -658,6 +830,13 @@ module tb_nas_pred;
     clear_percent = 0;
     withdraw_percent = 0;
     withdrawn = 0;
+    withdrawn_thread = -1;
+    drop_watch = FALL_NONE;
+    pend_wait_other = 0;
+    for (int k = 0; k < 3; k++) pend_fall[k] = 0;
+    sq_frozen = 0;
+    directed_fixed = 0;
+    walk_cases = 0;
     sq_reset();
     apply_reset(4);
 
@@ -726,6 +905,48 @@ module tb_nas_pred;
     end
 
     // -------------------------------------------------------------------------
+    // Second predicted store
+    // -------------------------------------------------------------------------
+    // two copies of one store PC, then three, where FP1 is the middle one
+    walk_case("two copies", 0, 300, 40, 12, 2, 7, -1, -1, 2, 7);
+    walk_case("three copies", 1, 301, 20, 30, 9, 1, 4, -1, 1, 4);
+    // across the end of the tag space, and across index 0 with the wrap bit set
+    walk_case("tag wrap", 0, 302, 3, 20, 1, 6, -1, -1, 1, 6);
+    walk_case("index wrap", 1, 303, 66, 10, 5, 1, -1, -1, 1, 5);
+    walk_case("FP1 at the wrap", 0, 304, 2, 30, 0, 13, -1, -1, 0, 13);
+    // the nearest and farthest distances
+    walk_case("far end", 1, 305, 100, 36, 35, 0, -1, -1, 0, 35);
+    // no FP1: one bit, a second bit beyond the store count, FP1 store gone
+    walk_case("single bit", 0, 306, 50, 10, 3, -1, -1, -1, 3, -1);
+    walk_case("beyond count", 1, 307, 9, 6, 2, 9, -1, -1, 2, -1);
+    walk_case("FP1 store gone", 0, 308, 77, 10, 1, 5, -1, 5, 1, 5);
+    // FP store gone, FP1 still named
+    walk_case("FP store gone", 1, 309, 12, 10, 1, 5, -1, 1, 1, 5);
+    // cold entry
+    walk_case("untrained", 0, 310, 30, 20, -1, -1, -1, -1, -1, -1);
+    sq_frozen = 0;
+    sq_reset();
+
+    // -------------------------------------------------------------------------
+    // Training pending
+    // -------------------------------------------------------------------------
+    ack_percent = 25;
+    for (int n = 0; n < 4; n++) train_behind(400 + 2 * n, 0);
+    train_behind(410, 1);
+    train(0, 420, 3);
+    train(1, 420, 4);
+    set_enable = 0;
+    train(1, 421, 2);
+    set_enable = 1;
+    ack_percent = 100;
+    $display("pending: waits behind the other thread %0d, falls after withdraw %0d, conflict %0d, disabled %0d",
+             pend_wait_other, pend_fall[FALL_WITHDRAW], pend_fall[FALL_CONFLICT],
+             pend_fall[FALL_DISABLED]);
+    if (pend_wait_other == 0 || pend_fall[FALL_WITHDRAW] == 0 || pend_fall[FALL_CONFLICT] == 0 ||
+        pend_fall[FALL_DISABLED] == 0)
+      fail("training pending cases not reached");
+
+    // -------------------------------------------------------------------------
     // Random traffic
     // -------------------------------------------------------------------------
     disp_percent = 45;
@@ -761,10 +982,12 @@ module tb_nas_pred;
     want_train = 0;
     repeat (TRAIN_TIMEOUT) cycle();
 
-    $display("rows %0d (non-zero %0d, FP %0d), trainings %0d, drops %0d, bumps in flight %0d, withdrawn %0d, epochs %0d",
-             rows_checked, rows_nonzero, fps_found, trains_done, drops_seen, bumps_mid_train,
+    $display("rows %0d (non-zero %0d, FP %0d, FP1 %0d), trainings %0d, drops %0d, bumps in flight %0d, withdrawn %0d, epochs %0d",
+             rows_checked, rows_nonzero, fps_found, fp1s_found, trains_done, drops_seen, bumps_mid_train,
              withdrawn, pred_epoch_count);
-    if (rows_nonzero < 100 || fps_found < 100 || trains_done < 100 || bumps_mid_train < 5 || withdrawn < 10)
+    $display("walk cases %0d", walk_cases);
+    if (rows_nonzero < 100 || fps_found < 100 || fp1s_found < 100 || trains_done < 100 ||
+        bumps_mid_train < 5 || withdrawn < 10)
       fail("random traffic too thin");
     if (errors == 0) begin
       $display("TEST PASSED");
