@@ -29,6 +29,7 @@ module nas_ldpipe (
     lq_rd_signed_c1,
     lq_rd_store_tail_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_rd_trap_c1,
     lq_rd_cause_c1,
     sq_fp_valid_c2,
@@ -75,7 +76,8 @@ module nas_ldpipe (
     wb_trap,
     wb_cause,
     ldp_sq_cmp_event,
-    ldp_fwd_event
+    ldp_fwd_event,
+    ldp_walk_event
 );
 
   parameter integer PIPE_ID = 0;
@@ -120,6 +122,7 @@ module nas_ldpipe (
   input  wire                                lq_rd_signed_c1;
   input  wire [TAG_W-1:0]                    lq_rd_store_tail_c1;
   input  wire [SQ_ENTRIES-1:0]               lq_rd_fp_c1;
+  input  wire [SQ_ENTRIES-1:0]               lq_rd_fp1_c1;
   input  wire                                lq_rd_trap_c1;
   input  wire [CAUSE_W-1:0]                  lq_rd_cause_c1;
 
@@ -185,6 +188,7 @@ module nas_ldpipe (
   // events
   output wire                                ldp_sq_cmp_event;
   output wire                                ldp_fwd_event;
+  output wire                                ldp_walk_event;
 
   // ===========================================================================
   // Age compares
@@ -406,8 +410,12 @@ module nas_ldpipe (
   assign ldp_filt_addr_c1   = lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
 
   // ===========================================================================
-  // C2: FP read and single compare
+  // C2: FP read and single compare, then the FP1 compare of a walk
   // ===========================================================================
+  // A load with an FP1 stays in c2 for a second cycle when its FP store is
+  // completed and writes none of its bytes. The pipe selected nothing in the
+  // cycle after it, so c1 is empty, the c2 registers still hold the load, and
+  // the same SQ read port and comparator take the FP1 store.
   reg                                        c2_valid_q;
   reg  [LQ_IDX_W-1:0]                        c2_idx_q;
   reg  [TID_W-1:0]                           c2_thread_q;
@@ -420,6 +428,11 @@ module nas_ldpipe (
   reg  [TAG_W-1:0]                           c2_store_tail_q;
   reg  [SQ_ENTRIES-1:0]                      c2_fp_q;
   reg                                        c2_fp_any_q;
+  reg  [SQ_ENTRIES-1:0]                      c2_fp1_q;
+  reg                                        c2_walk_q;
+  reg  [FILTER_CNT_W-1:0]                    c2_walk_filt_cnt_q;
+  wire                                       c2_walk_go;
+  wire [SQ_ENTRIES-1:0]                      c2_walk_fp;
   reg                                        c2_trap_q;
   reg  [CAUSE_W-1:0]                         c2_cause_q;
 
@@ -436,12 +449,16 @@ module nas_ldpipe (
       c2_store_tail_q <= {TAG_W{1'b0}};
       c2_fp_q         <= {SQ_ENTRIES{1'b0}};
       c2_fp_any_q     <= 1'b0;
+      c2_fp1_q        <= {SQ_ENTRIES{1'b0}};
+      c2_walk_q       <= 1'b0;
       c2_trap_q       <= 1'b0;
       c2_cause_q      <= {CAUSE_W{1'b0}};
     end else begin
       c2_valid_q  <= c1_live;
-      c2_fp_q     <= c1_send ? lq_rd_fp_c1 : {SQ_ENTRIES{1'b0}};
-      c2_fp_any_q <= c1_send && (|lq_rd_fp_c1);
+      c2_fp_q     <= c1_send ? lq_rd_fp_c1 : c2_walk_fp;
+      c2_fp_any_q <= (c1_send && (|lq_rd_fp_c1)) || c2_walk_go;
+      c2_fp1_q    <= c1_send ? lq_rd_fp1_c1 : {SQ_ENTRIES{1'b0}};
+      c2_walk_q   <= c2_walk_go;
       if (c1_live) begin
         c2_idx_q        <= lq_rd_idx_c1;
         c2_thread_q     <= lq_rd_thread_c1;
@@ -461,40 +478,56 @@ module nas_ldpipe (
     if (c1_live) begin
       c2_word_q <= lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
     end
+    if (c2_walk_go) begin
+      c2_walk_filt_cnt_q <= sq_filt_cnt_c2;
+    end
   end
 
   wire                                       c2_kill;
   wire                                       c2_pass;
+  wire                                       c2_first;
 
-  assign c2_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
-                             c2_thread_q, c2_rob_tag_q);
-  assign c2_pass = c2_valid_q && !c2_kill;
+  assign c2_kill  = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                              c2_thread_q, c2_rob_tag_q);
+  assign c2_pass  = (c2_valid_q || c2_walk_q) && !c2_kill;
+  assign c2_first = c2_valid_q && !c2_kill;
 
   assign ldp_fp_c2        = c2_fp_q;
   assign ldp_sq_cmp_event = c2_fp_any_q;
+  assign ldp_walk_event   = c2_walk_q;
 
   // store compare
+  wire                                       c2_store_done;
+  wire                                       c2_word_match;
   wire                                       c2_store_match;
   wire                                       c2_overlap;
   wire                                       c2_covered;
   wire                                       c2_full_forward;
   wire                                       c2_partial;
 
-  assign c2_store_match = c2_fp_any_q && sq_fp_valid_c2 &&
+  assign c2_store_done  = c2_fp_any_q && sq_fp_valid_c2 &&
                           (sq_fp_thread_c2 == c2_thread_q) &&
+                          sq_fp_completed_c2;
+  assign c2_word_match  = (sq_fp_addr_c2 == c2_word_q);
+  assign c2_store_match = c2_store_done &&
                           tag_older(sq_fp_tag_c2, c2_store_tail_q) &&
-                          sq_fp_completed_c2 &&
-                          (sq_fp_addr_c2 == c2_word_q);
+                          c2_word_match;
 
   assign c2_overlap      = |(sq_fp_mask_c2 & c2_mask_q);
   assign c2_covered      = ((c2_mask_q & ~sq_fp_mask_c2) == {MASK_W{1'b0}});
   assign c2_full_forward = c2_store_match && c2_covered;
   assign c2_partial      = c2_store_match && c2_overlap && !c2_covered;
 
+  // walk to FP1, only into a free slot
+  assign c2_walk_go = c2_first && (|c2_fp1_q) && !c1_live && c2_store_done &&
+                      (!c2_word_match || !c2_overlap);
+  assign c2_walk_fp = c2_walk_go ? c2_fp1_q : {SQ_ENTRIES{1'b0}};
+
   // searched-store filter
   wire [TAG_W-1:0]                           c2_head_tag;
   wire [TAG_W-1:0]                           c2_search_ptr;
   wire                                       c2_stores_left;
+  wire [FILTER_CNT_W-1:0]                    c2_filter_count;
   wire                                       c2_filter_hit;
   wire                                       c2_filter_exempt;
   wire                                       c2_filter_wait;
@@ -504,14 +537,15 @@ module nas_ldpipe (
   assign c2_head_tag    = alloc_sq_head_tag[c2_thread_q*TAG_W+:TAG_W];
   assign c2_search_ptr  = sq_search_ptr[c2_thread_q*TAG_W+:TAG_W];
   assign c2_stores_left = tag_older(c2_head_tag, c2_store_tail_q);
-  assign c2_filter_hit  = (sq_filt_cnt_c2 != {FILTER_CNT_W{1'b0}});
+  assign c2_filter_count = c2_walk_q ? c2_walk_filt_cnt_q : sq_filt_cnt_c2;
+  assign c2_filter_hit  = (c2_filter_count != {FILTER_CNT_W{1'b0}});
 
   // Searches run in program order, so while the forwarding store is
   // unsearched every counted store of the thread is older than it and hidden
   // by its bytes. A count of one with the forwarding store searched is its own.
   assign c2_filter_exempt = c2_full_forward &&
                             (!sq_fp_searched_c2 ||
-                             (sq_filt_cnt_c2 == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}));
+                             (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}));
 
   assign c2_filter_wait = !c2_trap_q && c2_filter_hit && c2_stores_left && !c2_filter_exempt;
 
@@ -520,9 +554,9 @@ module nas_ldpipe (
   assign c2_wait_tag  = c2_partial ? (sq_fp_tag_c2 + {{(TAG_W - 1) {1'b0}}, 1'b1}) :
                                      c2_drain_tag;
 
-  assign ldp_fwd_valid_c2 = c2_pass;
+  assign ldp_fwd_valid_c2 = c2_first;
   assign ldp_fwd_idx_c2   = c2_idx_q;
-  assign ldp_fwd_hit_c2   = c2_pass && c2_full_forward;
+  assign ldp_fwd_hit_c2   = c2_first && c2_full_forward;
   assign ldp_fwd_tag_c2   = sq_fp_tag_c2;
 
   // ===========================================================================
@@ -542,6 +576,8 @@ module nas_ldpipe (
   reg                                        c3_full_forward_q;
   reg  [TAG_W-1:0]                           c3_wait_tag_q;
   reg  [DATA_W-1:0]                          c3_forward_data_q;
+  reg                                        c3_again_q;
+  wire                                       c3_walk_forward;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,9 +594,11 @@ module nas_ldpipe (
       c3_filter_wait_q  <= 1'b0;
       c3_full_forward_q <= 1'b0;
       c3_wait_tag_q     <= {TAG_W{1'b0}};
+      c3_again_q        <= 1'b0;
     end else begin
-      c3_valid_q <= c2_pass;
-      if (c2_pass) begin
+      c3_valid_q <= c2_first || c3_walk_forward;
+      c3_again_q <= c3_walk_forward;
+      if (c2_first) begin
         c3_idx_q          <= c2_idx_q;
         c3_thread_q       <= c2_thread_q;
         c3_rob_tag_q      <= c2_rob_tag_q;
@@ -573,6 +611,10 @@ module nas_ldpipe (
         c3_filter_wait_q  <= c2_filter_wait;
         c3_full_forward_q <= c2_full_forward;
         c3_wait_tag_q     <= c2_wait_tag;
+      end else if (c3_walk_forward) begin
+        c3_partial_q      <= 1'b0;
+        c3_filter_wait_q  <= 1'b0;
+        c3_full_forward_q <= 1'b1;
       end
     end
   end
@@ -587,8 +629,10 @@ module nas_ldpipe (
   wire                                       c3_pass;
   wire                                       c3_hit;
   wire                                       c3_miss;
+  wire                                       c3_partial;
+  wire                                       c3_filter_wait;
+  wire                                       c3_full_forward;
   wire                                       c3_waits;
-  wire                                       c3_bind;
   reg  [RES_KIND_W-1:0]                      c3_kind;
 
   assign c3_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
@@ -597,18 +641,27 @@ module nas_ldpipe (
 
   assign c3_hit   = l1ld_resp_valid && (l1ld_resp_status == LD_RESP_HIT);
   assign c3_miss  = l1ld_resp_valid && (l1ld_resp_status == LD_RESP_MISS);
-  assign c3_waits = c3_trap_q || c3_partial_q || c3_filter_wait_q;
-  assign c3_bind  = !c3_waits && (c3_full_forward_q || c3_hit);
+
+  // A walking load takes its outcome from the FP1 compare in c2. Only a
+  // forward from FP1 lifts a filter wait.
+  assign c3_partial      = c3_partial_q || (c2_walk_q && c2_partial);
+  assign c3_filter_wait  = c3_filter_wait_q && !(c2_walk_q && c2_filter_exempt);
+  assign c3_full_forward = c3_full_forward_q || (c2_walk_q && c2_full_forward);
+
+  assign c3_waits = c3_trap_q || c3_partial || c3_filter_wait;
+
+  // a forward from FP1 passes c3 again
+  assign c3_walk_forward = c3_pass && c2_walk_q && c2_full_forward && !c3_waits;
 
   // outcome priority
   always @(*) begin
     if (c3_trap_q) begin
       c3_kind = RES_TRAP;
-    end else if (c3_partial_q) begin
+    end else if (c3_partial) begin
       c3_kind = RES_WAIT_STORE;
-    end else if (c3_filter_wait_q) begin
+    end else if (c3_filter_wait) begin
       c3_kind = RES_WAIT_DRAIN;
-    end else if (c3_full_forward_q || c3_hit) begin
+    end else if (c3_full_forward || c3_hit) begin
       c3_kind = RES_BOUND;
     end else if (c3_miss) begin
       c3_kind = RES_MISS;
@@ -617,13 +670,13 @@ module nas_ldpipe (
     end
   end
 
-  assign ldp_res_valid_c3    = c3_pass;
+  assign ldp_res_valid_c3    = c3_pass && !c3_again_q;
   assign ldp_res_idx_c3      = c3_idx_q;
   assign ldp_res_kind_c3     = c3_kind;
   assign ldp_res_mshr_c3     = l1ld_resp_mshr;
-  assign ldp_res_wait_tag_c3 = c3_wait_tag_q;
+  assign ldp_res_wait_tag_c3 = c2_walk_q ? c2_wait_tag : c3_wait_tag_q;
 
-  assign ldp_fwd_event = c3_pass && !c3_waits && c3_full_forward_q;
+  assign ldp_fwd_event = c3_pass && !c3_again_q && !c3_waits && c3_full_forward;
 
   // A full forward covers every byte of the load, so the store word replaces
   // the L1 word rather than being merged byte by byte.
@@ -653,10 +706,19 @@ module nas_ldpipe (
   reg                                        c4_trap_q;
   reg  [CAUSE_W-1:0]                         c4_cause_q;
   reg  [DATA_W-1:0]                          c4_data_q;
+  reg                                        c4_cancel_q;
 
+  // The write into c4 follows the registered outcome only, so a walking load
+  // that hits is written with its L1 value. Its write-back is cancelled in c4
+  // when the FP1 compare matched, which keeps the compare off this enable.
+  wire                                       c3_bind_early;
   wire                                       c3_write;
+  wire                                       c3_cancel;
 
-  assign c3_write = c3_pass && (c3_trap_q || c3_bind);
+  assign c3_bind_early = !(c3_trap_q || c3_partial_q || c3_filter_wait_q) &&
+                         (c3_full_forward_q || c3_hit);
+  assign c3_write      = c3_pass && (c3_trap_q || c3_bind_early);
+  assign c3_cancel     = c2_walk_q && (c2_full_forward || c2_partial);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,8 +727,10 @@ module nas_ldpipe (
       c4_rob_tag_q <= {ROB_TAG_W{1'b0}};
       c4_trap_q    <= 1'b0;
       c4_cause_q   <= {CAUSE_W{1'b0}};
+      c4_cancel_q  <= 1'b0;
     end else begin
-      c4_valid_q <= c3_write;
+      c4_valid_q  <= c3_write;
+      c4_cancel_q <= c3_cancel;
       if (c3_write) begin
         c4_thread_q  <= c3_thread_q;
         c4_rob_tag_q <= c3_rob_tag_q;
@@ -687,7 +751,7 @@ module nas_ldpipe (
   assign c4_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
                              c4_thread_q, c4_rob_tag_q);
 
-  assign wb_valid   = c4_valid_q && !c4_kill;
+  assign wb_valid   = c4_valid_q && !c4_kill && !c4_cancel_q;
   assign wb_thread  = c4_thread_q;
   assign wb_rob_tag = c4_rob_tag_q;
   assign wb_data    = c4_data_q;

@@ -24,6 +24,7 @@ module nas_lq (
     pred_row_wr_d2,
     pred_row_lq_idx_d2,
     pred_fp_d2,
+    pred_fp1_d2,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -80,6 +81,7 @@ module nas_lq (
     lq_rd_signed_c1,
     lq_rd_store_tail_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_rd_trap_c1,
     lq_rd_cause_c1,
     lq_psearch_done,
@@ -128,6 +130,7 @@ module nas_lq (
   input  wire [DISP_SLOTS-1:0]               pred_row_wr_d2;
   input  wire [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
 
   // select, grant and age
   input  wire [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
@@ -198,6 +201,7 @@ module nas_lq (
   output wire [LD_PIPES-1:0]                 lq_rd_signed_c1;
   output wire [LD_PIPES*TAG_W-1:0]           lq_rd_store_tail_c1;
   output wire [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  output wire [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   output wire [LD_PIPES-1:0]                 lq_rd_trap_c1;
   output wire [LD_PIPES*CAUSE_W-1:0]         lq_rd_cause_c1;
 
@@ -255,6 +259,7 @@ module nas_lq (
   wire [LQ_ENTRIES*PRED_IDX_W-1:0]           entry_pred_idx;
   wire [LQ_ENTRIES-1:0]                      entry_row;
   wire [LQ_ENTRIES*SQ_ENTRIES-1:0]           entry_fp;
+  wire [LQ_ENTRIES*SQ_ENTRIES-1:0]           entry_fp1;
   wire [LQ_ENTRIES-1:0]                      entry_ag;
   wire [LQ_ENTRIES*PA_W-1:0]                 entry_addr;
   wire [LQ_ENTRIES*MASK_W-1:0]               entry_mask;
@@ -293,6 +298,7 @@ module nas_lq (
       reg  [PRED_IDX_W-1:0]                  pred_idx_q;
       reg                                    row_q;
       reg  [SQ_ENTRIES-1:0]                  fp_q;
+      reg  [SQ_ENTRIES-1:0]                  fp1_q;
       reg                                    ag_q;
       reg  [PA_W-1:0]                        addr_q;
       reg  [MASK_W-1:0]                      mask_q;
@@ -322,6 +328,7 @@ module nas_lq (
       reg                                    commit_hit;
       reg                                    row_hit;
       reg  [SQ_ENTRIES-1:0]                  row_fp;
+      reg  [SQ_ENTRIES-1:0]                  row_fp1;
       reg                                    ag_hit;
       reg  [PA_W-1:0]                        ag_addr;
       reg  [MASK_W-1:0]                      ag_mask;
@@ -342,6 +349,7 @@ module nas_lq (
         commit_hit       = 1'b0;
         row_hit          = 1'b0;
         row_fp           = {SQ_ENTRIES{1'b0}};
+        row_fp1          = {SQ_ENTRIES{1'b0}};
         for (slot = 0; slot < DISP_SLOTS; slot = slot + 1) begin
           if (alloc_lq_wr_d0[slot] && (alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W] == INDEX)) begin
             alloc_hit        = 1'b1;
@@ -359,6 +367,7 @@ module nas_lq (
           if (pred_row_wr_d2[slot] && (pred_row_lq_idx_d2[slot*LQ_IDX_W+:LQ_IDX_W] == INDEX)) begin
             row_hit = 1'b1;
             row_fp  = pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
+            row_fp1 = pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
           end
         end
       end
@@ -533,7 +542,8 @@ module nas_lq (
           pred_idx_q   <= alloc_pred_idx;
         end
         if (row_hit) begin
-          fp_q <= row_fp;
+          fp_q  <= row_fp;
+          fp1_q <= row_fp1;
         end
         if (ag_hit) begin
           addr_q  <= ag_addr;
@@ -563,6 +573,7 @@ module nas_lq (
       assign entry_pred_idx[entry*PRED_IDX_W+:PRED_IDX_W]      = pred_idx_q;
       assign entry_row[entry]                                  = row_q;
       assign entry_fp[entry*SQ_ENTRIES+:SQ_ENTRIES]            = fp_q;
+      assign entry_fp1[entry*SQ_ENTRIES+:SQ_ENTRIES]           = fp1_q;
       assign entry_ag[entry]                                   = ag_q;
       assign entry_addr[entry*PA_W+:PA_W]                      = addr_q;
       assign entry_mask[entry*MASK_W+:MASK_W]                  = mask_q;
@@ -609,6 +620,7 @@ module nas_lq (
   reg  [LD_PIPES-1:0]                        rd_signed;
   reg  [LD_PIPES*TAG_W-1:0]                  rd_store_tail;
   reg  [LD_PIPES*SQ_ENTRIES-1:0]             rd_fp;
+  reg  [LD_PIPES*SQ_ENTRIES-1:0]             rd_fp1;
   reg  [LD_PIPES-1:0]                        rd_trap;
   reg  [LD_PIPES*CAUSE_W-1:0]                rd_cause;
   reg  [LD_PIPES*LQ_ENTRIES-1:0]             unused_grant;
@@ -626,6 +638,7 @@ module nas_lq (
     rd_signed     = {LD_PIPES{1'b0}};
     rd_store_tail = {(LD_PIPES * TAG_W) {1'b0}};
     rd_fp         = {(LD_PIPES * SQ_ENTRIES) {1'b0}};
+    rd_fp1        = {(LD_PIPES * SQ_ENTRIES) {1'b0}};
     rd_trap       = {LD_PIPES{1'b0}};
     rd_cause      = {(LD_PIPES * CAUSE_W) {1'b0}};
     unused_grant  = lsm_grant_c1;
@@ -652,6 +665,8 @@ module nas_lq (
                                                 entry_store_tail[rd_entry*TAG_W+:TAG_W];
           rd_fp[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] = rd_fp[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] |
                                                   entry_fp[rd_entry*SQ_ENTRIES+:SQ_ENTRIES];
+          rd_fp1[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] = rd_fp1[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] |
+                                                   entry_fp1[rd_entry*SQ_ENTRIES+:SQ_ENTRIES];
           rd_trap[rd_pipe] = rd_trap[rd_pipe] | entry_trap[rd_entry];
           rd_cause[rd_pipe*CAUSE_W+:CAUSE_W] = rd_cause[rd_pipe*CAUSE_W+:CAUSE_W] |
                                                entry_cause[rd_entry*CAUSE_W+:CAUSE_W];
@@ -670,6 +685,7 @@ module nas_lq (
   assign lq_rd_signed_c1     = rd_signed;
   assign lq_rd_store_tail_c1 = rd_store_tail;
   assign lq_rd_fp_c1         = rd_fp;
+  assign lq_rd_fp1_c1        = rd_fp1;
   assign lq_rd_trap_c1       = rd_trap;
   assign lq_rd_cause_c1      = rd_cause;
 

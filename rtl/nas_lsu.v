@@ -253,8 +253,11 @@ module nas_lsu (
   wire [DISP_SLOTS*LQ_IDX_W-1:0]        pred_row_lq_idx_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_row_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp_d2;
+  wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp1_d2;
+  wire [DISP_SLOTS-1:0]                 pred_walk_d2;
   wire                                  pred_hold_req;
   wire                                  pred_train_ready;
+  wire [NAS_THREADS-1:0]                pred_train_pending;
   wire                                  pred_train_event;
   wire                                  pred_train_drop_event;
   wire [EPOCH_CNT_W-1:0]                pred_epoch_count;
@@ -283,6 +286,7 @@ module nas_lsu (
   wire [LD_PIPES-1:0]                   lq_rd_signed_c1;
   wire [LD_PIPES*TAG_W-1:0]             lq_rd_store_tail_c1;
   wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp_c1;
+  wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp1_c1;
   wire [LD_PIPES-1:0]                   lq_rd_trap_c1;
   wire [LD_PIPES*CAUSE_W-1:0]           lq_rd_cause_c1;
   wire                                  lq_psearch_done;
@@ -317,6 +321,7 @@ module nas_lsu (
   wire [LD_PIPES*TAG_W-1:0]             ldp_res_wait_tag_c3;
   wire [LD_PIPES-1:0]                   ldp_sq_cmp_event;
   wire [LD_PIPES-1:0]                   ldp_fwd_event;
+  wire [LD_PIPES-1:0]                   ldp_walk_event;
 
   // store queue
   wire [SQ_ENTRIES-1:0]                 sq_valid;
@@ -449,8 +454,11 @@ module nas_lsu (
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .pred_hold_req         (pred_hold_req),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .pred_train_event      (pred_train_event),
       .pred_train_drop_event (pred_train_drop_event),
       .pred_epoch_count      (pred_epoch_count)
@@ -493,6 +501,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .sq_valid              (sq_valid),
       .sq_completed          (sq_completed),
       .lsm_sel_c0            (lsm_sel_c0),
@@ -527,6 +536,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
       .lsm_sel_c0            (lsm_sel_c0),
       .lsm_sel_valid_c0      (lsm_sel_valid_c0),
       .lsm_grant_c1          (lsm_grant_c1),
@@ -583,6 +593,7 @@ module nas_lsu (
       .lq_rd_signed_c1       (lq_rd_signed_c1),
       .lq_rd_store_tail_c1   (lq_rd_store_tail_c1),
       .lq_rd_fp_c1           (lq_rd_fp_c1),
+      .lq_rd_fp1_c1          (lq_rd_fp1_c1),
       .lq_rd_trap_c1         (lq_rd_trap_c1),
       .lq_rd_cause_c1        (lq_rd_cause_c1),
       .lq_psearch_done       (lq_psearch_done),
@@ -633,6 +644,7 @@ module nas_lsu (
           .lq_rd_signed_c1       (lq_rd_signed_c1[pipe]),
           .lq_rd_store_tail_c1   (lq_rd_store_tail_c1[pipe*TAG_W+:TAG_W]),
           .lq_rd_fp_c1           (lq_rd_fp_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
+          .lq_rd_fp1_c1          (lq_rd_fp1_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
           .lq_rd_trap_c1         (lq_rd_trap_c1[pipe]),
           .lq_rd_cause_c1        (lq_rd_cause_c1[pipe*CAUSE_W+:CAUSE_W]),
           .sq_fp_valid_c2        (sq_fp_valid_c2[pipe]),
@@ -679,7 +691,8 @@ module nas_lsu (
           .wb_trap               (wb_trap[pipe]),
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
-          .ldp_fwd_event         (ldp_fwd_event[pipe])
+          .ldp_fwd_event         (ldp_fwd_event[pipe]),
+          .ldp_walk_event        (ldp_walk_event[pipe])
       );
     end
   endgenerate
@@ -825,5 +838,15 @@ module nas_lsu (
       .cmpl_data             (cmpl_data),
       .amo_disp_ready        (amo_disp_ready)
   );
+
+  // ===========================================================================
+  // Nets without a load in the design
+  // ===========================================================================
+  // The walk event is an observation point that tests read by hierarchical
+  // reference. The predictor's training-pending flags have no load in this
+  // revision.
+  wire unused_nets;
+
+  assign unused_nets = ^{ldp_walk_event, pred_train_pending};
 
 endmodule

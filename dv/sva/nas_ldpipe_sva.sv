@@ -23,6 +23,7 @@ module nas_ldpipe_sva (
     lq_rd_mask_c1,
     lq_rd_size_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_rd_trap_c1,
     l1ld_resp_valid,
     l1ld_resp_status,
@@ -49,6 +50,7 @@ module nas_ldpipe_sva (
     wb_trap,
     ldp_sq_cmp_event,
     ldp_fwd_event,
+    ldp_walk_event,
     a1_pass,
     a1_base_q,
     a1_imm_q,
@@ -59,7 +61,17 @@ module nas_ldpipe_sva (
     c2_thread_q,
     c2_rob_tag_q,
     c3_thread_q,
-    c3_rob_tag_q
+    c3_rob_tag_q,
+    c1_live,
+    c2_valid_q,
+    c2_fp1_q,
+    c2_walk_go,
+    c2_walk_q,
+    c2_full_forward,
+    c2_partial,
+    c3_again_q,
+    c3_walk_forward,
+    c4_cancel_q
 );
 
   parameter integer PIPE_ID = 0;
@@ -90,6 +102,7 @@ module nas_ldpipe_sva (
   input  logic [MASK_W-1:0]                   lq_rd_mask_c1;
   input  logic [SIZE_W-1:0]                   lq_rd_size_c1;
   input  logic [SQ_ENTRIES-1:0]               lq_rd_fp_c1;
+  input  logic [SQ_ENTRIES-1:0]               lq_rd_fp1_c1;
   input  logic                                lq_rd_trap_c1;
   input  logic                                l1ld_resp_valid;
   input  logic [L1_STATUS_W-1:0]              l1ld_resp_status;
@@ -116,6 +129,7 @@ module nas_ldpipe_sva (
   input  logic                                wb_trap;
   input  logic                                ldp_sq_cmp_event;
   input  logic                                ldp_fwd_event;
+  input  logic                                ldp_walk_event;
   input  logic                                a1_pass;
   input  logic [VA_W-1:0]                     a1_base_q;
   input  logic [IMM_W-1:0]                    a1_imm_q;
@@ -127,6 +141,16 @@ module nas_ldpipe_sva (
   input  logic [ROB_TAG_W-1:0]                c2_rob_tag_q;
   input  logic [TID_W-1:0]                    c3_thread_q;
   input  logic [ROB_TAG_W-1:0]                c3_rob_tag_q;
+  input  logic                                c1_live;
+  input  logic                                c2_valid_q;
+  input  logic [SQ_ENTRIES-1:0]               c2_fp1_q;
+  input  logic                                c2_walk_go;
+  input  logic                                c2_walk_q;
+  input  logic                                c2_full_forward;
+  input  logic                                c2_partial;
+  input  logic                                c3_again_q;
+  input  logic                                c3_walk_forward;
+  input  logic                                c4_cancel_q;
 
   // ---------------------------------------------------------------------------
   // Flush reference
@@ -152,12 +176,53 @@ module nas_ldpipe_sva (
   a_cmp_event :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_sq_cmp_event == (ldp_fp_c2 != '0));
 
+  // the FP of the load read in c1, or the FP1 of a walking load
   a_fp_from_c1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_fp_c2 != '0 |-> $past(l1ld_req_valid) && ldp_fp_c2 == $past(lq_rd_fp_c1));
+                   ldp_fp_c2 != '0 |->
+                   ($past(l1ld_req_valid) && ldp_fp_c2 == $past(lq_rd_fp_c1)) ||
+                   ($past(c2_walk_go) && ldp_fp_c2 == $past(c2_fp1_q)));
 
   a_lq_fp_onehot0 :
   assert property (@(posedge clk) disable iff (!rst_n) lq_rd_valid_c1 |-> $onehot0(lq_rd_fp_c1));
+
+  // FP1 is a second, distinct entry and needs an FP
+  a_lq_fp1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_rd_valid_c1 |-> $onehot0(lq_rd_fp1_c1) &&
+                                      (lq_rd_fp1_c1 & lq_rd_fp_c1) == '0 &&
+                                      (lq_rd_fp1_c1 == '0 || lq_rd_fp_c1 != '0));
+
+  // ---------------------------------------------------------------------------
+  // Forwarding walk
+  // ---------------------------------------------------------------------------
+  // The matrix selects nothing for the pipe in the cycle after a load with an
+  // FP1, so its c1 is empty one cycle later.
+  a_walk_slot_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lq_rd_valid_c1 && (lq_rd_fp1_c1 != '0) |=> !lq_rd_valid_c1);
+
+  a_walk_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_walk_go |-> !c1_live);
+
+  a_walk_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ldp_walk_event == c2_walk_q);
+
+  a_walk_one_cmp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_walk_event |-> ldp_sq_cmp_event && !c2_valid_q);
+
+  a_walk_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_walk_q |-> $past(c2_walk_go) && !$past(c2_walk_q));
+
+  a_walk_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c3_again_q |-> $past(c3_walk_forward) && $past(c2_walk_q && c2_full_forward));
+
+  a_walk_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c4_cancel_q |-> $past(c2_walk_q && (c2_full_forward || c2_partial)));
 
   // ---------------------------------------------------------------------------
   // Grant parity of the pipe
@@ -259,16 +324,30 @@ module nas_ldpipe_sva (
   // ---------------------------------------------------------------------------
   // Writeback three cycles after c1
   // ---------------------------------------------------------------------------
+  // four cycles after select, or five after a forward from FP1
   a_wb_after_bind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wb_valid |-> $past(res_writes) &&
-                                $past(lq_rd_valid_c1, 3) &&
-                                wb_thread == $past(lq_rd_thread_c1, 3) &&
-                                wb_rob_tag == $past(lq_rd_rob_tag_c1, 3));
+                   wb_valid |-> ($past(res_writes) &&
+                                 $past(lq_rd_valid_c1, 3) &&
+                                 wb_thread == $past(lq_rd_thread_c1, 3) &&
+                                 wb_rob_tag == $past(lq_rd_rob_tag_c1, 3)) ||
+                                ($past(res_writes, 2) && $past(c3_walk_forward, 2) &&
+                                 $past(lq_rd_valid_c1, 4) &&
+                                 wb_thread == $past(lq_rd_thread_c1, 4) &&
+                                 wb_rob_tag == $past(lq_rd_rob_tag_c1, 4)));
 
   a_bind_then_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   res_writes |=> wb_valid || killed(wb_thread, wb_rob_tag));
+                   res_writes && !c3_walk_forward |=> wb_valid || killed(wb_thread, wb_rob_tag));
+
+  a_walk_bind_then_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_writes && c3_walk_forward |=> !wb_valid && c3_again_q);
+
+  a_again_then_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c3_again_q && !killed(c3_thread_q, c3_rob_tag_q) |=>
+                   wb_valid || killed(wb_thread, wb_rob_tag));
 
   a_wb_trap_data :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_trap |-> wb_data == '0);

@@ -15,6 +15,7 @@ module nas_lq_sva (
     pred_row_wr_d2,
     pred_row_lq_idx_d2,
     pred_fp_d2,
+    pred_fp1_d2,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -39,6 +40,7 @@ module nas_lq_sva (
     lq_rd_valid_c1,
     lq_rd_idx_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_psearch_done,
     lq_psearch_done_thread,
     lq_psearch_done_tag,
@@ -88,6 +90,7 @@ module nas_lq_sva (
   input  logic [DISP_SLOTS-1:0]               pred_row_wr_d2;
   input  logic [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   input  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  input  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
   input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
   input  logic [LD_PIPES-1:0]                 lsm_sel_valid_c0;
   input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
@@ -112,6 +115,7 @@ module nas_lq_sva (
   input  logic [LD_PIPES-1:0]                 lq_rd_valid_c1;
   input  logic [LD_PIPES*LQ_IDX_W-1:0]        lq_rd_idx_c1;
   input  logic [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  input  logic [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   input  logic                                lq_psearch_done;
   input  logic [TID_W-1:0]                    lq_psearch_done_thread;
   input  logic [TAG_W-1:0]                    lq_psearch_done_tag;
@@ -199,6 +203,16 @@ module nas_lq_sva (
                      pred_row_wr_d2[s] && lq_valid[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] |->
                      !entry_row[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] &&
                      $onehot0(pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES]));
+
+    // FP1 is one further entry, never without an FP
+    a_row_fp1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pred_row_wr_d2[s] |->
+                     $onehot0(pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES]) &&
+                     ((pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES] &
+                       pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES]) == '0) &&
+                     ((pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES] == '0) ||
+                      (pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES] != '0)));
   end
 
   a_alloc_distinct :
@@ -248,7 +262,8 @@ module nas_lq_sva (
                      lsm_grant_c1[p*LQ_ENTRIES+lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      lq_valid[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      !lq_flush_kill[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
-                     $onehot0(lq_rd_fp_c1[p*SQ_ENTRIES+:SQ_ENTRIES]));
+                     $onehot0(lq_rd_fp_c1[p*SQ_ENTRIES+:SQ_ENTRIES]) &&
+                     $onehot0(lq_rd_fp1_c1[p*SQ_ENTRIES+:SQ_ENTRIES]));
 
     a_rd_killed :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -41,6 +41,7 @@ module tb_nas_ldpipe;
   logic                              lq_rd_signed_c1;
   logic [TAG_W-1:0]                  lq_rd_store_tail_c1;
   logic [SQ_ENTRIES-1:0]             lq_rd_fp_c1;
+  logic [SQ_ENTRIES-1:0]             lq_rd_fp1_c1;
   logic                              lq_rd_trap_c1;
   logic [CAUSE_W-1:0]                lq_rd_cause_c1;
   logic                              sq_fp_valid_c2;
@@ -89,6 +90,7 @@ module tb_nas_ldpipe;
   wire  [CAUSE_W-1:0]                wb_cause;
   wire                               ldp_sq_cmp_event;
   wire                               ldp_fwd_event;
+  wire                               ldp_walk_event;
 
   nas_ldpipe #(
       .PIPE_ID(PIPE)
@@ -119,6 +121,7 @@ module tb_nas_ldpipe;
       .lq_rd_signed_c1       (lq_rd_signed_c1),
       .lq_rd_store_tail_c1   (lq_rd_store_tail_c1),
       .lq_rd_fp_c1           (lq_rd_fp_c1),
+      .lq_rd_fp1_c1          (lq_rd_fp1_c1),
       .lq_rd_trap_c1         (lq_rd_trap_c1),
       .lq_rd_cause_c1        (lq_rd_cause_c1),
       .sq_fp_valid_c2        (sq_fp_valid_c2),
@@ -165,7 +168,8 @@ module tb_nas_ldpipe;
       .wb_trap               (wb_trap),
       .wb_cause              (wb_cause),
       .ldp_sq_cmp_event      (ldp_sq_cmp_event),
-      .ldp_fwd_event         (ldp_fwd_event)
+      .ldp_fwd_event         (ldp_fwd_event),
+      .ldp_walk_event        (ldp_walk_event)
   );
 
   initial clk = 1'b0;
@@ -229,6 +233,7 @@ module tb_nas_ldpipe;
     bit                   sgn;
     bit [TAG_W-1:0]       tail;
     bit [SQ_ENTRIES-1:0]  fp;
+    bit [SQ_ENTRIES-1:0]  fp1;
     bit                   trap;
     bit [CAUSE_W-1:0]     cause;
     bit                   full;
@@ -236,6 +241,9 @@ module tb_nas_ldpipe;
     bit                   fwait;
     bit [TAG_W-1:0]       wtag;
     bit [DATA_W-1:0]      fdata;
+    bit                   walk;
+    bit [FILTER_CNT_W-1:0] fcnt;
+    bit                   again;
   } ld_rec_t;
 
   typedef struct {
@@ -245,10 +253,13 @@ module tb_nas_ldpipe;
     bit [DATA_W-1:0]      data;
     bit                   trap;
     bit [CAUSE_W-1:0]     cause;
+    bit                   cancel;
   } wb_rec_t;
 
   ag_rec_t a1r, a2r, a0r;
   ld_rec_t c1r, c2r, c3r;
+  ld_rec_t wkr;
+  bit      skip_next;
   wb_rec_t c4r;
   bit      req_d1, req_d2;
 
@@ -257,6 +268,8 @@ module tb_nas_ldpipe;
   int cnt_kill_a0, cnt_kill_a1, cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4;
   int cnt_kind[8];
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
+  int cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel, cnt_walk_exempt;
+  int cnt_walk_kill;
 
   // ===========================================================================
   // Reference functions
@@ -364,7 +377,7 @@ module tb_nas_ldpipe;
 
     // LQ read at c1
     c1r       = '{default: '0};
-    c1r.v     = ($urandom_range(99) < 75);
+    c1r.v     = ($urandom_range(99) < 75) && !skip_next;
     c1r.idx   = {(LQ_IDX_W - 1)'($urandom), 1'(PIPE)};
     c1r.thr   = TID_W'($urandom);
     c1r.rob   = ROB_TAG_W'($urandom);
@@ -375,6 +388,9 @@ module tb_nas_ldpipe;
     c1r.sgn   = 1'($urandom);
     c1r.tail  = TAG_W'($urandom);
     c1r.fp    = ($urandom_range(99) < 80) ? (SQ_ENTRIES'(1) << $urandom_range(SQ_ENTRIES - 1)) : '0;
+    if (c1r.fp != 0 && $urandom_range(99) < 50) begin
+      do c1r.fp1 = SQ_ENTRIES'(1) << $urandom_range(SQ_ENTRIES - 1); while (c1r.fp1 == c1r.fp);
+    end
     c1r.trap  = ($urandom_range(99) < 8);
     c1r.cause = c1r.trap ? (($urandom_range(1) == 1) ? CAUSE_LD_FAULT : CAUSE_LD_MISALIGN) : '0;
     lq_rd_valid_c1      = c1r.v;
@@ -387,21 +403,32 @@ module tb_nas_ldpipe;
     lq_rd_signed_c1     = c1r.sgn;
     lq_rd_store_tail_c1 = c1r.tail;
     lq_rd_fp_c1         = c1r.fp;
+    lq_rd_fp1_c1        = c1r.fp1;
     lq_rd_trap_c1       = c1r.trap;
     lq_rd_cause_c1      = c1r.cause;
 
-    // SQ entry read by the load now in c2, biased towards a match
-    tail = c2r.tail;
+    // SQ entry read by the load now in c2, biased towards a match. The FP
+    // store of a load with an FP1 is more often at another word, and the FP1
+    // store of a walking load is drawn like an FP store.
+    tail = wkr.v ? wkr.tail : c2r.tail;
     for (int i = 0; i < SQ_ENTRIES; i++) begin
-      if (c2r.fp[i]) begin
+      if (wkr.v ? wkr.fp1[i] : c2r.fp[i]) begin
+        bit [TID_W-1:0]       thr;
+        bit [PA_W-1:0]        addr;
+        bit [MASK_W-1:0]      mask;
+        int                   same_word;
+        thr  = wkr.v ? wkr.thr : c2r.thr;
+        addr = wkr.v ? wkr.addr : c2r.addr;
+        mask = wkr.v ? wkr.mask : c2r.mask;
+        same_word = (!wkr.v && c2r.fp1 != 0) ? 50 : 80;
         sq_v[i]    = ($urandom_range(99) < 92);
-        sq_thr[i]  = ($urandom_range(99) < 88) ? c2r.thr : TID_W'($urandom);
+        sq_thr[i]  = ($urandom_range(99) < 88) ? thr : TID_W'($urandom);
         sq_tg[i]   = ($urandom_range(99) < 85) ? tag_near(tail, -40, -1) : tag_near(tail, 0, 60);
-        sq_word[i] = ($urandom_range(99) < 80) ? c2r.addr[PA_W-1:WORD_OFS_W] :
-                                                 WORD_ADDR_W'({$urandom, $urandom});
+        sq_word[i] = ($urandom_range(99) < same_word) ? addr[PA_W-1:WORD_OFS_W] :
+                                                        WORD_ADDR_W'({$urandom, $urandom});
         case ($urandom_range(3))
-          0, 1: sq_msk[i] = c2r.mask | MASK_W'($urandom);
-          2: sq_msk[i] = c2r.mask & MASK_W'($urandom);
+          0, 1: sq_msk[i] = mask | MASK_W'($urandom);
+          2: sq_msk[i] = mask & MASK_W'($urandom);
           default: sq_msk[i] = MASK_W'($urandom);
         endcase
         sq_dat[i]  = {$urandom, $urandom};
@@ -437,12 +464,14 @@ module tb_nas_ldpipe;
     if (a2r.v) pick.push_back(a2r.rob);
     if (c1r.v) pick.push_back(c1r.rob);
     if (c2r.v) pick.push_back(c2r.rob);
+    if (wkr.v) pick.push_back(wkr.rob);
     if (c3r.v) pick.push_back(c3r.rob);
     if (c4r.v) pick.push_back(c4r.rob);
     if (pick.size() > 0 && $urandom_range(99) < 80) begin
       alloc_flush_rob_tag_f1 = pick[$urandom_range(pick.size() - 1)] -
                                ROB_TAG_W'($urandom_range(2)) + 8'd1;
-      alloc_flush_thread_f1 = ($urandom_range(99) < 80) ? (c2r.v ? c2r.thr : a1r.thr) :
+      alloc_flush_thread_f1 = ($urandom_range(99) < 80) ?
+                              (c2r.v ? c2r.thr : (wkr.v ? wkr.thr : a1r.thr)) :
                                                            TID_W'($urandom);
     end else begin
       alloc_flush_rob_tag_f1 = ROB_TAG_W'($urandom);
@@ -468,6 +497,13 @@ module tb_nas_ldpipe;
     int              e;
     bit              match, covered, overlap, exempt, stores_left;
     bit [TAG_W-1:0]  head, sptr, ftag;
+    bit              w_full, w_partial, w_exempt, w_bind;
+    bit [TAG_W-1:0]  w_tag;
+    bit [DATA_W-1:0] w_data;
+    bit              c3_early;
+    bit              partial, fwait, full;
+    bit [TAG_W-1:0]  wtag;
+    ld_rec_t         again;
     bit [2:0]        kind;
     bit [DATA_W-1:0] word;
     ld_rec_t         n3;
@@ -510,19 +546,31 @@ module tb_nas_ldpipe;
       check("filter thread", ldp_filt_thread_c1 == c1r.thr);
     end
 
-    // C2 compare and filter
-    check("fp", ldp_fp_c2 == ((c2r.v && !c2r.trap) ? c2r.fp : '0));
-    check("cmp event", ldp_sq_cmp_event == (c2r.v && !c2r.trap && c2r.fp != 0));
+    // C2 compare and filter, or the FP1 compare of a walking load
+    if (wkr.v) begin
+      check("walk fp", ldp_fp_c2 == wkr.fp1);
+      check("walk cmp event", ldp_sq_cmp_event);
+      check("walk event", ldp_walk_event);
+      check("no c2 load beside a walk", !c2r.v);
+    end else begin
+      check("fp", ldp_fp_c2 == ((c2r.v && !c2r.trap) ? c2r.fp : '0));
+      check("cmp event", ldp_sq_cmp_event == (c2r.v && !c2r.trap && c2r.fp != 0));
+      check("no walk event", !ldp_walk_event);
+    end
     if (ldp_sq_cmp_event) cnt_cmp++;
     exp = c2r.v && !killed_ref(c2r.thr, c2r.rob);
     if (c2r.v && killed_ref(c2r.thr, c2r.rob)) cnt_kill_c2++;
     check("fwd valid", ldp_fwd_valid_c2 == exp);
     n3 = c2r;
     n3.v = exp;
+    n3.walk = 1'b0;
+    n3.fcnt = sq_filt_cnt_c2;
     if (c2r.v && !c2r.trap && c2r.fp != 0) begin
+      bit word_eq;
       e = $clog2(c2r.fp);
+      word_eq = sq_word[e] == c2r.addr[PA_W-1:3];
       match = sq_v[e] && sq_thr[e] == c2r.thr && tag_older_ref(sq_tg[e], c2r.tail) &&
-              sq_cmp[e] && sq_word[e] == c2r.addr[PA_W-1:3];
+              sq_cmp[e] && word_eq;
       covered = 1'b1;
       overlap = 1'b0;
       for (int b = 0; b < 8; b++) begin
@@ -533,6 +581,9 @@ module tb_nas_ldpipe;
       n3.partial = match && overlap && !covered;
       n3.fdata   = sq_dat[e];
       ftag       = sq_tg[e];
+      // the FP store is done and writes none of the load's bytes
+      n3.walk    = exp && c2r.fp1 != 0 && sq_v[e] && sq_thr[e] == c2r.thr && sq_cmp[e] &&
+                   (!word_eq || !overlap);
     end else begin
       n3.full    = 1'b0;
       n3.partial = 1'b0;
@@ -559,45 +610,102 @@ module tb_nas_ldpipe;
       check("fwd hit without valid", !ldp_fwd_hit_c2);
     end
 
-    // C3 outcome
+    // FP1 compare
+    w_full    = 1'b0;
+    w_partial = 1'b0;
+    w_exempt  = 1'b0;
+    w_tag     = '0;
+    w_data    = '0;
+    if (wkr.v) begin
+      e = $clog2(wkr.fp1);
+      match = sq_v[e] && sq_thr[e] == wkr.thr && tag_older_ref(sq_tg[e], wkr.tail) &&
+              sq_cmp[e] && sq_word[e] == wkr.addr[PA_W-1:3];
+      covered = 1'b1;
+      overlap = 1'b0;
+      for (int b = 0; b < 8; b++) begin
+        if (wkr.mask[b] && !sq_msk[e][b]) covered = 1'b0;
+        if (wkr.mask[b] && sq_msk[e][b]) overlap = 1'b1;
+      end
+      w_full    = match && covered;
+      w_partial = match && overlap && !covered;
+      w_exempt  = w_full && (!sq_fp_searched_c2 || wkr.fcnt == 1);
+      w_tag     = sq_tg[e];
+      w_data    = sq_dat[e];
+      cnt_walk++;
+      if (killed_ref(wkr.thr, wkr.rob)) cnt_walk_kill++;
+    end
+
+    // C3 outcome, with the FP1 outcome for a walking load
     exp = c3r.v && !killed_ref(c3r.thr, c3r.rob);
     if (c3r.v && killed_ref(c3r.thr, c3r.rob)) cnt_kill_c3++;
-    check("res valid", ldp_res_valid_c3 == exp);
+    check("res valid", ldp_res_valid_c3 == (exp && !c3r.again));
+    if (c3r.walk) check("walk record", wkr.v && wkr.idx == c3r.idx);
+    partial = c3r.partial || (c3r.walk && w_partial);
+    fwait   = c3r.fwait && !(c3r.walk && w_exempt);
+    full    = c3r.full || (c3r.walk && w_full);
     if (c3r.trap) kind = RES_TRAP;
-    else if (c3r.partial) kind = RES_WAIT_STORE;
-    else if (c3r.fwait) kind = RES_WAIT_DRAIN;
-    else if (c3r.full) kind = RES_BOUND;
+    else if (partial) kind = RES_WAIT_STORE;
+    else if (fwait) kind = RES_WAIT_DRAIN;
+    else if (full) kind = RES_BOUND;
     else if (l1ld_resp_valid && l1ld_resp_status == LD_RESP_HIT) kind = RES_BOUND;
     else if (l1ld_resp_valid && l1ld_resp_status == LD_RESP_MISS) kind = RES_MISS;
     else kind = RES_REPLAY;
+    if (c3r.walk) begin
+      sptr   = sq_search_ptr[c3r.thr*TAG_W+:TAG_W];
+      wtag   = w_partial ? w_tag + 1'b1 : (tag_older_ref(sptr, c3r.tail) ? sptr : c3r.tail);
+    end else begin
+      wtag   = c3r.wtag;
+    end
+    // the write into c4 follows the registered outcome
+    c3_early = c3r.trap || (!c3r.partial && !c3r.fwait &&
+                            (c3r.full || (l1ld_resp_valid && l1ld_resp_status == LD_RESP_HIT)));
     word = c3r.full ? c3r.fdata : l1ld_resp_data;
     n4   = '{default: '0};
-    if (exp) begin
+    again = '{default: '0};
+    if (exp && !c3r.again) begin
       cnt_kind[kind]++;
       check("res idx", ldp_res_idx_c3 == c3r.idx);
       check($sformatf("res kind %0d exp %0d", ldp_res_kind_c3, kind), ldp_res_kind_c3 == kind);
       if (kind == RES_MISS) check("res mshr", ldp_res_mshr_c3 == l1ld_resp_mshr);
       if (kind == RES_WAIT_STORE || kind == RES_WAIT_DRAIN)
-        check("res wait tag", ldp_res_wait_tag_c3 == c3r.wtag);
-      check("fwd event", ldp_fwd_event == (kind == RES_BOUND && c3r.full));
+        check("res wait tag", ldp_res_wait_tag_c3 == wtag);
+      check("fwd event", ldp_fwd_event == (kind == RES_BOUND && full));
       if (ldp_fwd_event) cnt_fwd++;
-      if (kind == RES_BOUND || kind == RES_TRAP) begin
-        n4.v     = 1'b1;
-        n4.thr   = c3r.thr;
-        n4.rob   = c3r.rob;
-        n4.trap  = c3r.trap;
-        n4.cause = c3r.cause;
-        n4.data  = c3r.trap ? '0 : extract(word, int'(c3r.addr[2:0]), c3r.size, c3r.sgn);
-        if (!c3r.trap && n4.data[63]) cnt_neg++;
+      if (c3r.walk) begin
+        if (w_full && kind == RES_BOUND) cnt_walk_fwd++;
+        if (w_partial) cnt_walk_partial++;
+        if (!w_full && !w_partial) cnt_walk_none++;
+        if (w_exempt && c3r.fwait && kind == RES_BOUND) cnt_walk_exempt++;
+        if ((w_full || w_partial) && c3_early) cnt_walk_cancel++;
+        // a forward from FP1 passes c3 again and writes back one cycle later
+        if (w_full && kind == RES_BOUND) begin
+          again       = c3r;
+          again.again = 1'b1;
+          again.walk  = 1'b0;
+          again.full  = 1'b1;
+          again.fwait = 1'b0;
+          again.fdata = w_data;
+        end
       end
     end else begin
       check("fwd event without result", !ldp_fwd_event);
     end
+    if (exp && c3_early) begin
+      check("write outcome", c3r.walk || c3r.again || kind == RES_BOUND || kind == RES_TRAP);
+      n4.v      = 1'b1;
+      n4.thr    = c3r.thr;
+      n4.rob    = c3r.rob;
+      n4.trap   = c3r.trap;
+      n4.cause  = c3r.cause;
+      n4.cancel = c3r.walk && (w_full || w_partial);
+      n4.data   = c3r.trap ? '0 : extract(word, int'(c3r.addr[2:0]), c3r.size, c3r.sgn);
+      if (!c3r.trap && n4.data[63]) cnt_neg++;
+    end
 
-    // C4 writeback
-    exp = c4r.v && !killed_ref(c4r.thr, c4r.rob);
+    // C4 writeback, cancelled when the FP1 compare matched
+    exp = c4r.v && !killed_ref(c4r.thr, c4r.rob) && !c4r.cancel;
     if (c4r.v && killed_ref(c4r.thr, c4r.rob)) cnt_kill_c4++;
-    check("wb valid", wb_valid == exp);
+    check($sformatf("wb valid %0b exp %0b (c4 %0b cancel %0b)", wb_valid, exp, c4r.v, c4r.cancel), wb_valid == exp);
     if (exp) begin
       check("wb thread", wb_thread == c4r.thr);
       check("wb rob tag", wb_rob_tag == c4r.rob);
@@ -615,8 +723,11 @@ module tb_nas_ldpipe;
     a2r.v = a1r.v && !killed_ref(a1r.thr, a1r.rob);
     a1r   = a0r;
     a1r.v = a0r.v && entry_ok_ref(a0r.idx, a0r.thr, a0r.rob) && !killed_ref(a0r.thr, a0r.rob);
+    check("c3 taken once", !(n3.v && again.v));
     c4r   = n4;
-    c3r   = n3;
+    c3r   = again.v ? again : n3;
+    wkr   = n3.walk ? n3 : '{default: '0};
+    skip_next = c1r.v && c1r.fp1 != 0;
     c2r   = c1r;
     c2r.v = c1r.v && !killed_ref(c1r.thr, c1r.rob);
     req_d2 = req_d1;
@@ -635,6 +746,8 @@ module tb_nas_ldpipe;
     c2r = '{default: '0};
     c3r = '{default: '0};
     c4r = '{default: '0};
+    wkr = '{default: '0};
+    skip_next = 1'b0;
     req_d1 = 1'b0;
     req_d2 = 1'b0;
     rst_n = 1'b0;
@@ -670,6 +783,9 @@ module tb_nas_ldpipe;
              cnt_kind[RES_WAIT_STORE], cnt_kind[RES_WAIT_DRAIN], cnt_kind[RES_TRAP]);
     $display("compares %0d, c2 full forwards %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
              cnt_cmp, cnt_fwd_hit_c2, cnt_fwd, cnt_exempt_unsearched, cnt_exempt_single, cnt_neg);
+    $display("walks %0d: FP1 forwards %0d, partial %0d, no match %0d, L1 write cancelled %0d, filter wait lifted %0d, killed %0d",
+             cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel,
+             cnt_walk_exempt, cnt_walk_kill);
 
     check("case not reached", cnt_ag_wr > 0 && cnt_ag_misalign > 0 && cnt_ag_fault > 0 &&
           cnt_ag_drop > 0 && cnt_ag_late_alloc > 0);
@@ -680,6 +796,8 @@ module tb_nas_ldpipe;
           cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
     check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
           cnt_exempt_single > 0 && cnt_neg > 0);
+    check("walk case not reached", cnt_walk_fwd > 0 && cnt_walk_partial > 0 && cnt_walk_none > 0 &&
+          cnt_walk_cancel > 0 && cnt_walk_exempt > 0 && cnt_walk_kill > 0);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);

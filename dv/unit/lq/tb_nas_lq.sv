@@ -32,6 +32,7 @@ module tb_nas_lq;
   logic [DISP_SLOTS-1:0]               pred_row_wr_d2;
   logic [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
   logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
   logic [LD_PIPES-1:0]                 lsm_sel_valid_c0;
   logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
@@ -89,6 +90,7 @@ module tb_nas_lq;
   wire  [LD_PIPES-1:0]                 lq_rd_signed_c1;
   wire  [LD_PIPES*TAG_W-1:0]           lq_rd_store_tail_c1;
   wire  [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  wire  [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   wire  [LD_PIPES-1:0]                 lq_rd_trap_c1;
   wire  [LD_PIPES*CAUSE_W-1:0]         lq_rd_cause_c1;
   wire                                 lq_psearch_done;
@@ -187,6 +189,7 @@ module tb_nas_lq;
     pred_row_wr_d2      = '0;
     pred_row_lq_idx_d2  = '0;
     pred_fp_d2          = '0;
+    pred_fp1_d2         = '0;
     lsm_sel_c0          = '0;
     lsm_sel_valid_c0    = '0;
     ldp_ag_wr_a2        = '0;
@@ -254,11 +257,13 @@ module tb_nas_lq;
     seq_next++;
   endtask
 
-  task automatic row(input int slot, input int entry, input int fp_bit);
+  task automatic row(input int slot, input int entry, input int fp_bit, input int fp1_bit = -1);
     pred_row_wr_d2[slot]                             = 1'b1;
     pred_row_lq_idx_d2[slot*LQ_IDX_W+:LQ_IDX_W]      = LQ_IDX_W'(entry);
     pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES]          = '0;
+    pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES]         = '0;
     if (fp_bit >= 0) pred_fp_d2[slot*SQ_ENTRIES+fp_bit] = 1'b1;
+    if (fp1_bit >= 0) pred_fp1_d2[slot*SQ_ENTRIES+fp1_bit] = 1'b1;
   endtask
 
   task automatic ag(input int pipe, input int entry, input logic [PA_W-1:0] addr,
@@ -407,7 +412,7 @@ module tb_nas_lq;
     check(lq_size[3*SIZE_W+:SIZE_W] == SIZE_WORD && lq_thread[2] == 1'b0, "size and thread");
     check(!lq_issue_ok[2] && !lq_issue_ok[3], "not ready before row and address");
 
-    row(0, 2, 7);
+    row(0, 2, 7, 30);
     row(1, 3, -1);
     tick();
     check(!lq_issue_ok[2], "not ready without address");
@@ -430,6 +435,7 @@ module tb_nas_lq;
           "C1 address and mask");
     check(lq_rd_fp_c1[0+:SQ_ENTRIES] == (48'h1 << 7) && lq_rd_store_tail_c1[0+:TAG_W] == 10,
           "C1 FP and store tail");
+    check(lq_rd_fp1_c1[0+:SQ_ENTRIES] == (48'h1 << 30), "C1 FP1 beside the FP");
     check(lq_rd_rob_tag_c1[0+:ROB_TAG_W] == 10 && lq_rd_size_c1[0+:SIZE_W] == SIZE_DOUBLE &&
           !lq_rd_trap_c1[0] && !lq_rd_signed_c1[0], "C1 ROB tag, size, trap");
     tick();
@@ -445,7 +451,8 @@ module tb_nas_lq;
     tick();
     settle();
     check(lq_rd_valid_c1[1] && lq_rd_idx_c1[LQ_IDX_W+:LQ_IDX_W] == 3 &&
-          lq_rd_signed_c1[1] && lq_rd_fp_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0, "C1 read on pipe 1");
+          lq_rd_signed_c1[1] && lq_rd_fp_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0 &&
+          lq_rd_fp1_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0, "C1 read on pipe 1");
     tick();
     fwd(3, 1'b0, 0);
     tick();
