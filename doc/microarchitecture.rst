@@ -163,13 +163,19 @@ Signal                        Meaning
 ============================  ===============================================
 ``pred_hash_d0[s]``           Predictor index of slot ``s`` (hash of PC and
                               thread), stored in the LQ entry for training
-``pred_row_wr_d2[s]``         Writes LSM row ``pred_row_d2[s]`` and one-hot
-                              FP ``pred_fp_d2[s]`` (zero or one bit) of LQ
-                              entry ``pred_row_lq_idx_d2[s]``
+``pred_row_wr_d2[s]``         Writes LSM row ``pred_row_d2[s]``, one-hot
+                              FP ``pred_fp_d2[s]``, one-hot FP1
+                              ``pred_fp1_d2[s]`` and the walk flag
+                              ``pred_walk_d2[s]`` of LQ entry
+                              ``pred_row_lq_idx_d2[s]``. Each one-hot has zero
+                              or one bit.
+``pred_walk_d2[s]``           ``pred_fp1_d2[s]`` has a bit
 ``pred_hold_req``             Asks ``nas_alloc`` to hold dispatch so that the
                               table can be trained. The table is accessed for
                               training only in cycles with ``alloc_hold_ack``.
 ``pred_train_ready``          A training request is taken this cycle
+``pred_train_pending[t]``     A training request of thread ``t`` is on the
+                              request port or with the trainer
 ``pred_epoch_count``          Number of epoch bumps since reset
 ============================  ===============================================
 
@@ -178,8 +184,20 @@ thread, older than the load, not completed, and whose distance
 ``(store tail - 1 - tag) mod 64`` is a set bit of the vector. The FP is the
 entry at the FP distance, the lowest set vector bit below
 ``alloc_store_count_d0``, when that entry is still valid with the expected
-tag. An FP may point to a completed store. Row writes to an entry killed in
-the same cycle are ignored by the LQ and LSM.
+tag. FP1 is the entry at the FP1 distance, the next set bit above the FP
+distance and below the same count, under the same conditions. FP1 therefore
+names an older store than the FP, and never the same entry. Either may point
+to a completed store, and either is zero when its store has left the SQ by
+D2. Row writes to an entry killed in the same cycle are ignored by the LQ and
+LSM.
+
+``pred_train_pending[t]`` is high from the first cycle in which a request of
+thread ``t`` is on the request port until the cycle of its write to copy 1,
+or until it is dropped or withdrawn. It is formed from ``lq_train_valid``,
+``lq_train_thread`` and the trainer's state flops, so ``nas_alloc`` can hold
+the thread's ready from it. A request of ``t`` waiting behind the other
+thread's training keeps it high. A request still queued in the LQ behind the
+request on the port is not seen by the predictor.
 
 4.3 nas_lsm
 -----------
@@ -200,6 +218,14 @@ A load is ready when ``lq_issue_ok`` is set and its row has no bit left. Pipe
 ``p`` serves LQ entries with index parity ``p``. A column is cleared in every
 cycle in which its SQ entry is not valid or is completed. The clear takes
 priority over a row write in the same cycle.
+
+Each entry keeps the walk flag written with its row. A load with the flag
+compares its FP1 store in the cycle after its FP compare, so the cycle after
+its select on pipe ``p`` is left empty on that pipe. A skip flop per pipe is
+set at such a select and masks every ready bit of the pipe in the next
+cycle. An empty cycle leaves the round robin as it was. The oldest ready
+load of a thread is selected within four cycles: a skip, a walk load of the
+other thread, a second skip, then the load.
 
 4.4 nas_lq
 ----------
@@ -354,3 +380,31 @@ training takes four dispatch cycles: the hold request, the read of copy 0,
 the write of copy 0 and the write of copy 1, after which the valid flop is
 set. An epoch bump before the keep-or-drop decision of a training leaves a
 single-bit word, and a bump after it leaves the entry invalid.
+
+7.1 Dispatch stages
+-------------------
+
+The stages of one load in the predictor are given in the following table.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+D0     Hash of PC and thread, read of the slot's table copy
+D1     Valid flop and thread check of the word. The candidate bits are the
+       vector bits below ``alloc_store_count_d0``. The FP distance is the
+       lowest candidate. The FP1 distance is the candidate at which a prefix
+       count of candidates reaches two, and the FP1 tag
+       (``store tail - 1 - distance``) is formed from it. The FP distance,
+       the FP1 tag and the vector are registered.
+D2     Vector rotation by the store tail into tag positions, FP tag, row, FP
+       and FP1 compared with every SQ entry, walk flag as the OR of the FP1
+       bits
+=====  ======================================================================
+
+The FP1 prefix has six levels over the 36 candidate bits (``PREFIX_LEVELS``,
+from ``VEC_W``). Each level keeps, for every position, whether one or more
+and whether two or more candidates sit at or below it, so the FP1 search does
+not wait for the FP. The prefix reads the word before the valid-flop and
+thread check, which only gates the FP1-found bit. The FP1 chain in D1 is
+therefore shorter than the FP's, which leaves room for the tag add, and the
+walk flag in D2 is an entry compare and an OR with no add in front.

@@ -463,16 +463,22 @@ module nas_pred (
 
       // FP1, the second candidate bit. A log-depth prefix tells each position
       // whether one or more and two or more candidates sit at or below it, so
-      // FP1 is not searched for behind the FP and D1 gets no deeper.
+      // FP1 is not searched for behind the FP. The prefix takes the word
+      // before the entry check, which only gates fp1_found, so the read of
+      // the valid flops stays off the prefix and the FP1 chain is no longer
+      // than the FP's.
+      wire [VEC_W-1:0]       fp1_cand_d1;
       reg  [VEC_W-1:0]       one_up_d1;
       reg  [VEC_W-1:0]       two_up_d1;
       wire [VEC_W-1:0]       fp1_hot_d1;
       wire                   fp1_found_d1;
       reg  [DIST_W-1:0]      fp1_dist_d1;
 
+      assign fp1_cand_d1 = word_d1[VEC_W-1:0] & below_count_d1;
+
       integer level;
       always @(*) begin
-        one_up_d1 = fp_cand_d1;
+        one_up_d1 = fp1_cand_d1;
         two_up_d1 = {VEC_W{1'b0}};
         for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin
           two_up_d1 = two_up_d1 | (two_up_d1 << (1 << level)) |
@@ -482,7 +488,7 @@ module nas_pred (
       end
 
       assign fp1_hot_d1   = two_up_d1 & ~(two_up_d1 << 1);
-      assign fp1_found_d1 = two_up_d1[VEC_W-1];
+      assign fp1_found_d1 = hit_d1 && two_up_d1[VEC_W-1];
 
       integer hot_idx;
       always @(*) begin
@@ -492,13 +498,19 @@ module nas_pred (
         end
       end
 
+      // The FP1 tag (tail - 1 - distance) is formed here, where the FP1 chain
+      // has room, so the walk flag in D2 is no longer than the FP compare.
+      wire [TAG_W-1:0]       fp1_tag_d1;
+
+      assign fp1_tag_d1 = tail_d1 + ~{{(TAG_W-DIST_W){1'b0}}, fp1_dist_d1};
+
       // Vector and FP-found are reset and loaded every cycle, so an idle lane
       // carries zeros into D2 and its row and FP outputs stay zero.
       reg [VEC_W-1:0]    vec_d2;
       reg                fp_found_d2;
       reg                fp1_found_d2;
       reg [DIST_W-1:0]   fp_dist_d2;
-      reg [DIST_W-1:0]   fp1_dist_d2;
+      reg [TAG_W-1:0]    fp1_tag_d2;
       reg [TID_W-1:0]    thread_d2;
       reg [TAG_W-1:0]    tail_d2;
       reg [LQ_IDX_W-1:0] lq_idx_d2;
@@ -517,11 +529,11 @@ module nas_pred (
 
       always @(posedge clk) begin
         if (ld_valid_d1[slot]) begin
-          fp_dist_d2  <= fp_dist_d1;
-          fp1_dist_d2 <= fp1_dist_d1;
-          thread_d2   <= thread_d1;
-          tail_d2     <= tail_d1;
-          lq_idx_d2   <= lq_idx_d1;
+          fp_dist_d2 <= fp_dist_d1;
+          fp1_tag_d2 <= fp1_tag_d1;
+          thread_d2  <= thread_d1;
+          tail_d2    <= tail_d1;
+          lq_idx_d2  <= lq_idx_d1;
         end
       end
 
@@ -535,7 +547,6 @@ module nas_pred (
       reg  [ROT_W-1:0]   vec_rev_d2;
       reg  [ROT_W-1:0]   rot_d2;
       wire [TAG_W-1:0]   fp_tag_d2;
-      wire [TAG_W-1:0]   fp1_tag_d2;
 
       integer rev_idx;
       always @(*) begin
@@ -556,9 +567,8 @@ module nas_pred (
         end
       end
 
-      // FP and FP1 tags = tail - 1 - distance
-      assign fp_tag_d2  = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp_dist_d2};
-      assign fp1_tag_d2 = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp1_dist_d2};
+      // FP tag = tail - 1 - distance
+      assign fp_tag_d2 = tail_d2 + ~{{(TAG_W-DIST_W){1'b0}}, fp_dist_d2};
 
       // -----------------------------------------------------------------------
       // D2: SQ entry map
