@@ -2,26 +2,72 @@
 // nas_tb_ref.svh : transaction-level reference model of load values
 // =============================================================================
 
+  typedef class nas_rob;
+
+  // Second-store comparisons of each pipe, driven from ldp_walk_event by tb
+  logic [1:0] obs_walk_event;
+
+  // ===========================================================================
+  // Latency figures of one class of loads
+  // ===========================================================================
+  class nas_latency;
+    string  name;
+    string  target;
+    longint n;
+    longint sum;
+    longint min;
+    longint max;
+
+    function new(string nm, string tg);
+      name   = nm;
+      target = tg;
+      min    = NEVER;
+    endfunction
+
+    function void add(longint lat);
+      n++;
+      sum += lat;
+      if (lat < min) min = lat;
+      if (lat > max) max = lat;
+    endfunction
+
+    function void print();
+      if (n == 0) $display("LATENCY %s loads 0 (none measured, target %s)", name, target);
+      else
+        $display("LATENCY %s loads %0d  min %0d  max %0d  mean %0.2f cycles (target %s)",
+                 name, n, min, max, real'(sum) / real'(n), target);
+    endfunction
+  endclass
+
   class nas_ref;
     nas_l1     l1;
     nas_stats  stats;
+    nas_rob    rob;
 
     // youngest committed store of each byte, per thread
     nas_inst   last_store[THREADS][bit [55:0]];
 
-    // last committed read of each byte, per thread
-    int        corr_stamp[THREADS][bit [55:0]];
-    int        corr_source[THREADS][bit [55:0]];
+    // Latest write of each byte in coherence order that the thread has read
+    // or committed: a store of its own that has not reached the L1 yet, or
+    // else the stamp of an L1 write.
+    nas_inst   seen_store[THREADS][bit [55:0]];
+    int        seen_stamp[THREADS][bit [55:0]];
 
-    // load-to-use from select to writeback
-    longint    hit_n;
-    longint    hit_sum;
-    longint    hit_min;
-    longint    hit_max;
-    longint    fwd_n;
-    longint    fwd_sum;
-    longint    fwd_min;
-    longint    fwd_max;
+    // load-to-use from the first select of the execution to writeback
+    nas_latency lat_hit;
+    nas_latency lat_direct;
+    nas_latency lat_second;
+    longint     hit_n;
+    longint     fwd_n;
+
+    // pipe events by cycle
+    bit        sel_at[PIPES][longint];
+    bit        walk_at[PIPES][longint];
+    longint    walk_n[PIPES];
+
+    // per dispatch serial, set at writeback
+    longint    exec_sel[int];
+    bit        exec_second[int];
 
     // forwarding cases of a replayed trace
     longint    case_n;
@@ -29,23 +75,114 @@
     longint    trace_loads;
 
     function new(nas_l1 l, nas_stats s);
-      l1      = l;
-      stats   = s;
-      hit_min = NEVER;
-      fwd_min = NEVER;
+      l1         = l;
+      stats      = s;
+      lat_hit    = new("hit           ", "4");
+      lat_direct = new("direct forward", "4");
+      lat_second = new("second forward", "5, at most 6");
     endfunction
 
     function void reset();
       for (int t = 0; t < THREADS; t++) begin
         last_store[t].delete();
-        corr_stamp[t].delete();
-        corr_source[t].delete();
+        seen_store[t].delete();
+        seen_stamp[t].delete();
       end
+      exec_sel.delete();
+      exec_second.delete();
+    endfunction
+
+    // =========================================================================
+    // Coherence order
+    // =========================================================================
+    // A store of the thread that has not reached the L1 follows every write
+    // that has, and the stores of one thread reach it in program order.
+    function bit read_older(nas_inst ns, int nstamp, nas_inst hs, int hstamp);
+      if (ns != null && ns.wrote) begin
+        nstamp = ns.write_stamp;
+        ns     = null;
+      end
+      if (hs != null && hs.wrote) begin
+        hstamp = hs.write_stamp;
+        hs     = null;
+      end
+      if (ns == null && hs == null) return nstamp < hstamp;
+      if (ns == null) return 1'b1;
+      if (hs == null) return 1'b0;
+      return ns.serial < hs.serial;
+    endfunction
+
+    function string write_name(nas_inst s, int stamp);
+      if (s != null && !s.wrote) return $sformatf("store#%0d (not yet in the L1)", s.serial);
+      if (s != null) stamp = s.write_stamp;
+      return $sformatf("L1 write %0d by %s", stamp, writer_of(stamp));
+    endfunction
+
+    // Writer of an L1 write: a drain of either thread, or another core.
+    function string writer_of(int stamp);
+      if (stamp == 0) return "no one (initial value)";
+      for (int t = 0; t < THREADS; t++)
+        for (int i = l1.send_ptr[t] - 1; i >= 0; i--) begin
+          nas_inst s;
+          s = l1.cs[t][i];
+          if (s.wrote && s.write_stamp == stamp) return $sformatf("thread %0d", t);
+          if (s.wrote && s.write_stamp < stamp) break;
+        end
+      return "another core";
     endfunction
 
     function void store_commit(nas_inst s);
-      for (int k = 0; k < s.op.bytes(); k++)
-        last_store[s.op.thread][s.op.addr[55:0]+56'(k)] = s;
+      for (int k = 0; k < s.op.bytes(); k++) begin
+        bit [55:0] b;
+        b = s.op.addr[55:0] + 56'(k);
+        last_store[s.op.thread][b] = s;
+        seen_store[s.op.thread][b] = s;
+        seen_stamp[s.op.thread][b] = 0;
+      end
+    endfunction
+
+    // =========================================================================
+    // Bytes of the other thread
+    // =========================================================================
+    // A wrong byte that one of the other thread's stores holds, while that
+    // store had not been written to the L1 at the load's request, is data
+    // moved between the threads.
+    function nas_inst foreign_store(nas_inst ld, bit [55:0] b, bit [7:0] v, longint at);
+      int u;
+      u = 1 - ld.op.thread;
+      for (int e = 0; e < SQ_ENTRIES; e++)
+        for (int i = 0; i < rob.sq_hist[e].size(); i++) begin
+          nas_inst s;
+          s = rob.sq_hist[e][i];
+          if (s.op.thread != u || !s.data_sent || s.data_cycle >= ld.wb_cycle) continue;
+          if (s.acked && s.ack_cycle < at) continue;
+          if (s.op.covers(b) && s.op.store_byte(b) == v) return s;
+        end
+      return null;
+    endfunction
+
+    function void check_foreign(nas_inst ld, bit [63:0] raw_seen, nas_l1_req r);
+      nas_inst first;
+      bit      all_one;
+      first   = null;
+      all_one = 1'b1;
+      for (int k = 0; k < ld.op.bytes(); k++) begin
+        bit [55:0] b;
+        nas_inst   s;
+        b = ld.op.addr[55:0] + 56'(k);
+        s = foreign_store(ld, b, raw_seen[8*k+:8], r.at);
+        if (s == null) begin
+          all_one = 1'b0;
+          continue;
+        end
+        if (first == null) first = s;
+        else if (first != s) all_one = 1'b0;
+        fail($sformatf("load %s returned byte %h of thread %0d's %s, which was not written to the L1 before the load's request (data moved between threads)",
+                       ld.describe(), b, s.op.thread, s.describe()));
+      end
+      if (first != null && all_one)
+        fail($sformatf("load %s forwarded from %s of the other thread", ld.describe(),
+                       first.describe()));
     endfunction
 
     // =========================================================================
@@ -61,6 +198,8 @@
       nas_inst   single;
       bit        one_store;
       string     why;
+      nas_inst   read_store[8];
+      int        read_stamp[8];
       t = ld.op.thread;
       r = ld.wb_req;
       if (r == null) begin
@@ -78,15 +217,13 @@
       for (int k = 0; k < ld.op.bytes(); k++) begin
         bit [55:0] b;
         nas_inst   s;
-        int        stamp;
-        int        source;
         b = ld.op.addr[55:0] + 56'(k);
         s = last_store[t].exists(b) ? last_store[t][b] : null;
-        source = (s == null) ? 0 : s.serial;
         if (s != null && !(s.acked && s.ack_cycle < r.at)) begin
-          raw[8*k+:8] = s.op.store_byte(b);
-          stamp       = s.wrote ? s.write_stamp : -1;
-          any_store   = 1'b1;
+          raw[8*k+:8]   = s.op.store_byte(b);
+          read_store[k] = s;
+          read_stamp[k] = 0;
+          any_store     = 1'b1;
           if (single == null) single = s;
           else if (single != s) one_store = 1'b0;
           why = {why, $sformatf(" [%0d]store#%0d", k, s.serial)};
@@ -97,18 +234,11 @@
                            ld.describe(), k, r.at));
             return;
           end
-          raw[8*k+:8] = r.data[8*b[2:0]+:8];
-          stamp       = r.stamp[b[2:0]];
-          why         = {why, $sformatf(" [%0d]L1", k)};
+          raw[8*k+:8]   = r.data[8*b[2:0]+:8];
+          read_store[k] = null;
+          read_stamp[k] = r.stamp[b[2:0]];
+          why = {why, $sformatf(" [%0d]L1", k)};
         end
-
-        // same-address order of one thread's loads
-        if (stamp >= 0 && corr_stamp[t].exists(b) && corr_source[t][b] == source &&
-            corr_stamp[t][b] >= 0 && stamp < corr_stamp[t][b])
-          fail($sformatf("load %s reads byte %h older than an older load of its thread did (write %0d after %0d)",
-                         ld.describe(), b, stamp, corr_stamp[t][b]));
-        corr_stamp[t][b]  = stamp;
-        corr_source[t][b] = source;
       end
 
       for (int k = 0; k < ld.op.bytes(); k++) begin
@@ -122,14 +252,29 @@
 
       expected = extend_value(raw, ld.op.size, ld.op.sign);
       if (ld.wb_data != expected) begin
+        check_foreign(ld, ld.wb_data, r);
         fail($sformatf("load %s wrote back %h, expected %h (sources:%s, L1 request cycle %0d)",
                        ld.describe(), ld.wb_data, expected, why, r.at));
         return;
       end
       stats.bump("ref_load_checked");
 
-      // latency classes: a load with all bytes from one store that had not
-      // reached the L1 at its request must have forwarded
+      // same-address order of the thread, byte by byte
+      for (int k = 0; k < ld.op.bytes(); k++) begin
+        bit [55:0] b;
+        b = ld.op.addr[55:0] + 56'(k);
+        if (seen_stamp[t].exists(b) &&
+            read_older(read_store[k], read_stamp[k], seen_store[t][b], seen_stamp[t][b])) begin
+          fail($sformatf("load %s reads byte %h from %s, older in coherence order than %s, which its thread already read or wrote",
+                         ld.describe(), b, write_name(read_store[k], read_stamp[k]),
+                         write_name(seen_store[t][b], seen_stamp[t][b])));
+          break;
+        end
+        seen_store[t][b] = read_store[k];
+        seen_stamp[t][b] = read_stamp[k];
+      end
+      stats.bump("ref_coherence_checked");
+
       if (ld.op.has_exp) begin
         trace_loads++;
         if (ld.wb_data != ld.op.exp_value)
@@ -137,24 +282,149 @@
                          ld.wb_data, ld.op.exp_value));
       end
 
+      // latency classes: a load with all bytes from one store that had not
+      // been offered to the L1 at its request must have forwarded
       if (all_store && one_store && !(single.drain_seen && single.first_drain_cycle < r.at)) begin
-        longint lat;
         ld.forwarded = 1'b1;
-        lat = ld.wb_cycle - (r.at - 1);
         stats.bump("ref_load_forwarded");
-        fwd_n++;
-        fwd_sum += lat;
-        if (lat < fwd_min) fwd_min = lat;
-        if (lat > fwd_max) fwd_max = lat;
-      end else if (!any_store && r.status == ST_HIT) begin
-        longint lat;
-        lat = ld.wb_cycle - (r.at - 1);
-        hit_n++;
-        hit_sum += lat;
-        if (lat < hit_min) hit_min = lat;
-        if (lat > hit_max) hit_max = lat;
-      end
+        classify(ld, 1'b1);
+      end else if (!any_store && r.status == ST_HIT) classify(ld, 1'b0);
+      exec_sel.delete(ld.serial);
+      exec_second.delete(ld.serial);
       count_case(ld);
+    endfunction
+
+    function void classify(nas_inst ld, bit forward);
+      longint lat;
+      if (!exec_sel.exists(ld.serial)) begin
+        fail($sformatf("load %s committed with no measured execution", ld.describe()));
+        return;
+      end
+      lat = ld.wb_cycle - exec_sel[ld.serial];
+      if (forward) fwd_n++;
+      else hit_n++;
+      if (!forward) begin
+        lat_hit.add(lat);
+        if (lat != 4)
+          fail($sformatf("load %s hit and wrote back %0d cycles after the first select of its execution (specified 4)",
+                         ld.describe(), lat));
+      end else if (exec_second[ld.serial]) begin
+        lat_second.add(lat);
+        stats.bump("ref_load_forwarded_second");
+        if (lat != 4 && lat != 5)
+          fail($sformatf("load %s forwarded from its second predicted store %0d cycles after the first select of its execution (specified 5)",
+                         ld.describe(), lat));
+      end else begin
+        lat_direct.add(lat);
+        if (lat != 4)
+          fail($sformatf("load %s forwarded with no second-store comparison %0d cycles after the first select of its execution (specified 4)",
+                         ld.describe(), lat));
+      end
+    endfunction
+
+    // =========================================================================
+    // Executions, measured at writeback
+    // =========================================================================
+    // Called once a cycle after the writebacks are taken and before commits.
+    function void observe(bit [1:0] sel, bit [1:0] cmp);
+      for (int p = 0; p < PIPES; p++) begin
+        if (obs_walk_event[p] !== 1'b0 && obs_walk_event[p] !== 1'b1) begin
+          fail($sformatf("ldp_walk_event[%0d] is unknown", p));
+          continue;
+        end
+        if (sel[p]) sel_at[p][cycle] = 1'b1;
+        if (obs_walk_event[p]) begin
+          walk_at[p][cycle] = 1'b1;
+          walk_n[p]++;
+          if (!cmp[p])
+            fail($sformatf("pipe %0d compares a second predicted store with ldp_sq_cmp_event low", p));
+        end
+      end
+      for (int t = 0; t < THREADS; t++)
+        for (int i = 0; i < rob.rob[t].size(); i++) begin
+          nas_inst x;
+          x = rob.rob[t][i];
+          if (x.is_load() && x.wb_done && x.wb_cycle == cycle && !x.wb_trap && x.wb_req != null)
+            measure_execution(x);
+        end
+    endfunction
+
+    // A drain ack of the thread between two requests of a load: the load
+    // waited for a store to drain and executes again.
+    function bit ack_between(int t, longint from, longint to);
+      for (int i = l1.send_ptr[t] - 1; i >= 0; i--) begin
+        nas_inst s;
+        s = l1.cs[t][i];
+        if (!s.acked) continue;
+        if (s.ack_cycle < from) return 1'b0;
+        if (s.ack_cycle < to) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Another load of the thread to the same word, live or flushed, that
+    // was executing at the request and may own it
+    function bit request_shared(nas_inst x, nas_l1_req q);
+      for (int e = 0; e < LQ_ENTRIES; e++)
+        for (int i = 0; i < rob.lq_hist[e].size(); i++) begin
+          nas_inst y;
+          y = rob.lq_hist[e][i];
+          if (y == x || y.op.thread != x.op.thread || !y.op_sent || y.op_cycle >= q.at) continue;
+          if (y.op.addr[55:3] != x.op.addr[55:3]) continue;
+          if (y.wb_done && y.wb_cycle <= q.at) continue;
+          if (y.flushed && y.flush_cycle < q.at - 1) continue;
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    // Earlier requests of the load belong to the same execution when each
+    // was a hit with no writeback and no drain of the thread before the next
+    // one, so an execution that selects the load again to reach its value is
+    // timed from its first select.
+    function void measure_execution(nas_inst x);
+      nas_l1_req cur;
+      int        p;
+      longint    s;
+      longint    lat;
+      bit        second;
+      string     chain;
+      cur   = x.wb_req;
+      chain = $sformatf("%0d", cur.at);
+      forever begin
+        nas_l1_req prev;
+        prev = null;
+        for (int q = 0; q < PIPES; q++)
+          for (int i = 0; i < l1.ld_hist[q].size(); i++) begin
+            nas_l1_req h;
+            h = l1.ld_hist[q][i];
+            if (h.matched || h.at >= cur.at || h.at <= x.op_cycle) continue;
+            if (int'(h.thread) != x.op.thread || h.word != {x.op.addr[55:3], 3'b000}) continue;
+            if (prev == null || h.at > prev.at) prev = h;
+          end
+        if (prev == null || prev.status != ST_HIT) break;
+        if (ack_between(x.op.thread, prev.at, cur.at)) break;
+        if (request_shared(x, prev)) begin
+          stats.bump("ref_execution_start_shared");
+          break;
+        end
+        prev.matched = 1'b1;
+        stats.bump("ref_execution_reselect");
+        cur   = prev;
+        chain = $sformatf("%0d %s", cur.at, chain);
+      end
+
+      p      = cur.pipe;
+      s      = cur.at - 1;
+      lat    = x.wb_cycle - s;
+      second = 1'b0;
+      if (!sel_at[p].exists(s + 1))
+        for (longint c = s + 2; c < x.wb_cycle; c++) if (walk_at[p].exists(c)) second = 1'b1;
+      exec_sel[x.serial]    = s;
+      exec_second[x.serial] = second;
+      if (lat != 4 && !(lat == 5 && second))
+        fail($sformatf("%s wrote back %0d cycles after the first select of its execution on pipe %0d (specified 4, or 5 after a second-store comparison; L1 requests in cycles %s, all hits)",
+                       x.describe(), lat, p, chain));
     endfunction
 
     // =========================================================================
@@ -193,13 +463,10 @@
     endfunction
 
     function void print_latency();
-      if (hit_n != 0)
-        $display("LATENCY hit       loads %0d  min %0d  max %0d  mean %0.2f cycles (target 4)",
-                 hit_n, hit_min, hit_max, real'(hit_sum) / real'(hit_n));
-      else $display("LATENCY hit       loads 0 (none measured)");
-      if (fwd_n != 0)
-        $display("LATENCY forwarded loads %0d  min %0d  max %0d  mean %0.2f cycles (target at most 6)",
-                 fwd_n, fwd_min, fwd_max, real'(fwd_sum) / real'(fwd_n));
-      else $display("LATENCY forwarded loads 0 (none measured)");
+      lat_hit.print();
+      lat_direct.print();
+      lat_second.print();
+      $display("WALK    second-store comparisons pipe 0 %0d, pipe 1 %0d (ldp_walk_event)",
+               walk_n[0], walk_n[1]);
     endfunction
   endclass

@@ -116,6 +116,10 @@ module tb;
   assign bus.obs_fwd    = dut.ldp_fwd_event;
   assign bus.obs_sel    = dut.lsm_sel_valid_c0;
 
+  // The signal bundle has no member for this net, so it is driven into the
+  // package, where the reference model reads it.
+  always_comb obs_walk_event = dut.ldp_walk_event;
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
