@@ -58,6 +58,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'DISP_SLOTS'
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'L1_STATUS_W'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'EPOCH_CNT_W'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SEARCH_AHEAD'"               // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'PSEARCH_DONE_LAT'"           // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FILTER_*'"                   // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REPLAY_*'"                   // shared include name
 

@@ -554,9 +554,15 @@ module nas_ldpipe (
   assign c2_wait_tag  = c2_partial ? (sq_fp_tag_c2 + {{(TAG_W - 1) {1'b0}}, 1'b1}) :
                                      c2_drain_tag;
 
-  assign ldp_fwd_valid_c2 = c2_first;
+  // The forward outcome goes to the LQ from the compare that decides, so a
+  // walking load reports from its FP1 compare and its recheck marks wait for it.
+  wire                                       c2_report;
+
+  assign c2_report = c2_pass && !c2_walk_go;
+
+  assign ldp_fwd_valid_c2 = c2_report;
   assign ldp_fwd_idx_c2   = c2_idx_q;
-  assign ldp_fwd_hit_c2   = c2_first && c2_full_forward;
+  assign ldp_fwd_hit_c2   = c2_report && c2_full_forward;
   assign ldp_fwd_tag_c2   = sq_fp_tag_c2;
 
   // ===========================================================================

@@ -495,7 +495,7 @@ module nas_lq (
             fwd_pending_q <= 1'b1;
           end
 
-          // forward outcome in C2
+          // forward outcome of the deciding compare
           if (fwd_here) begin
             fwd_pending_q <= 1'b0;
             fwd_valid_q   <= fwd_hit;

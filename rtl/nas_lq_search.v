@@ -50,7 +50,7 @@ module nas_lq_search (
 
   // port 0 resolution, port 1 pre-commit
   localparam integer SEARCH_PORTS = 2;
-  localparam integer DONE_LATENCY = 4;
+  localparam integer DONE_LATENCY = PSEARCH_DONE_LAT;
 
   // ===========================================================================
   // Ports
@@ -70,7 +70,7 @@ module nas_lq_search (
   input  wire [WORD_ADDR_W-1:0]              sq_psearch_addr;
   input  wire [MASK_W-1:0]                   sq_psearch_mask;
 
-  // forward outcome in C2
+  // forward outcome of the deciding compare
   input  wire [LD_PIPES-1:0]                 ldp_fwd_hit_c2;
   input  wire [LD_PIPES*TAG_W-1:0]           ldp_fwd_tag_c2;
 
@@ -312,9 +312,10 @@ module nas_lq_search (
   // ===========================================================================
   // Pre-commit search report
   // ===========================================================================
-  // A search in cycle S sets flags at the end of S+1, a mark on a load in C1
-  // becomes a flag at the end of S+2, and the request register holds it in
-  // S+4, so the report is made in S+4.
+  // A search in cycle S sets flags at the end of S+1. A mark on a load
+  // selected in S is judged at its deciding compare, c2 or the FP1 compare of
+  // a walk in S+3, so it becomes a flag at the end of S+3 and the request
+  // register holds it in S+5. The report is made in S+5.
   reg  [DONE_LATENCY-1:0]                    done_valid_q;
   reg  [DONE_LATENCY*TID_W-1:0]              done_thread_q;
   reg  [DONE_LATENCY*TAG_W-1:0]              done_tag_q;

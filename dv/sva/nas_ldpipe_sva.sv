@@ -299,18 +299,29 @@ module nas_ldpipe_sva (
   // ---------------------------------------------------------------------------
   // Stage order
   // ---------------------------------------------------------------------------
+  // from the first compare, or from the FP1 compare of a walking load
   a_fwd_from_c1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_fwd_valid_c2 |-> $past(lq_rd_valid_c1) &&
-                                        ldp_fwd_idx_c2 == $past(lq_rd_idx_c1));
+                   ldp_fwd_valid_c2 |-> ($past(lq_rd_valid_c1) &&
+                                         ldp_fwd_idx_c2 == $past(lq_rd_idx_c1)) ||
+                                        ($past(c2_walk_go) && c2_walk_q));
+
+  a_walk_report_withheld :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_walk_go |-> !ldp_fwd_valid_c2);
+
+  a_walk_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_walk_q && !killed(c2_thread_q, c2_rob_tag_q) |-> ldp_fwd_valid_c2);
 
   a_fwd_hit_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_fwd_hit_c2 |-> ldp_fwd_valid_c2);
 
   a_res_from_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_res_valid_c3 |-> $past(ldp_fwd_valid_c2) &&
-                                        ldp_res_idx_c3 == $past(ldp_fwd_idx_c2));
+                   ldp_res_valid_c3 |-> ($past(ldp_fwd_valid_c2) &&
+                                         ldp_res_idx_c3 == $past(ldp_fwd_idx_c2)) ||
+                                        (c2_walk_q && ldp_fwd_valid_c2 &&
+                                         ldp_res_idx_c3 == ldp_fwd_idx_c2));
 
   a_res_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,7 +72,7 @@ module nas_lq_sva (
 `include "nas_defs.vh"
 
   localparam integer SEARCH_PORTS = 2;
-  localparam integer DONE_LATENCY = 4;
+  localparam integer DONE_LATENCY = PSEARCH_DONE_LAT;
   localparam integer TRAIN_DEPTH  = 4;
 
   // ===========================================================================
@@ -283,12 +283,16 @@ module nas_lq_sva (
                      parity[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      entry_fwd_pending[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]]);
 
+    // A walking load reports its forward outcome in the cycle of its outcome.
     a_res_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ldp_res_valid_c3[p] |->
                      parity[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      entry_issued[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
-                     !entry_fwd_pending[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     (!entry_fwd_pending[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] ||
+                      (ldp_fwd_valid_c2[p] &&
+                       (ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W] ==
+                        ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]))) &&
                      (ldp_res_kind_c3[p*RES_KIND_W+:RES_KIND_W] inside
                       {RES_BOUND, RES_MISS, RES_REPLAY, RES_WAIT_STORE, RES_WAIT_DRAIN, RES_TRAP}));
   end

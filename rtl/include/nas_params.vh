@@ -82,6 +82,7 @@ localparam REG_DATA_W       = 64;
 // Ordering checker and filter
 // -----------------------------------------------------------------------------
 localparam SEARCH_AHEAD     = 4;
+localparam PSEARCH_DONE_LAT = 5;
 localparam FILTER_BUCKETS   = 32;
 localparam FILTER_IDX_W     = 5;
 localparam FILTER_CNT_W     = 6;

@@ -560,7 +560,6 @@ module tb_nas_ldpipe;
     if (ldp_sq_cmp_event) cnt_cmp++;
     exp = c2r.v && !killed_ref(c2r.thr, c2r.rob);
     if (c2r.v && killed_ref(c2r.thr, c2r.rob)) cnt_kill_c2++;
-    check("fwd valid", ldp_fwd_valid_c2 == exp);
     n3 = c2r;
     n3.v = exp;
     n3.walk = 1'b0;
@@ -599,14 +598,16 @@ module tb_nas_ldpipe;
       else if (sq_filt_cnt_c2 == 1) cnt_exempt_single++;
     end
     n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
-    if (exp) begin
+    // a walking load reports from its FP1 compare
+    if (!wkr.v) check("fwd valid", ldp_fwd_valid_c2 == (exp && !n3.walk));
+    if (exp && !n3.walk) begin
       check("fwd idx", ldp_fwd_idx_c2 == c2r.idx);
       check("fwd hit", ldp_fwd_hit_c2 == n3.full);
       if (n3.full) begin
         check("fwd tag", ldp_fwd_tag_c2 == ftag);
         cnt_fwd_hit_c2++;
       end
-    end else begin
+    end else if (!wkr.v) begin
       check("fwd hit without valid", !ldp_fwd_hit_c2);
     end
 
@@ -633,6 +634,14 @@ module tb_nas_ldpipe;
       w_data    = sq_dat[e];
       cnt_walk++;
       if (killed_ref(wkr.thr, wkr.rob)) cnt_walk_kill++;
+      check("walk fwd valid", ldp_fwd_valid_c2 == !killed_ref(wkr.thr, wkr.rob));
+      if (!killed_ref(wkr.thr, wkr.rob)) begin
+        check("walk fwd idx", ldp_fwd_idx_c2 == wkr.idx);
+        check("walk fwd hit", ldp_fwd_hit_c2 == w_full);
+        if (w_full) check("walk fwd tag", ldp_fwd_tag_c2 == w_tag);
+      end else begin
+        check("walk fwd hit without valid", !ldp_fwd_hit_c2);
+      end
     end
 
     // C3 outcome, with the FP1 outcome for a walking load

@@ -477,8 +477,11 @@ module tb_nas_lq;
     check(!lq_psearch_done, "no report before the fixed latency");
     tick();
     settle();
+    check(!lq_psearch_done, "no report four cycles after the search");
+    tick();
+    settle();
     check(lq_psearch_done && lq_psearch_done_tag == 9 && lq_psearch_done_thread == 1,
-          "pre-commit report four cycles after the search");
+          "pre-commit report five cycles after the search");
     tick();
     settle();
     check(lq_psearch_done && lq_psearch_done_tag == 8 && lq_psearch_done_thread == 0,
@@ -505,7 +508,7 @@ module tb_nas_lq;
     check(ordf_valid[0] && ordf_tag(0) == 11, "request for entry 3 three cycles after search");
 
     psearch(0, 9, ADDR_A, 8'h80);
-    tick(4);
+    tick(PSEARCH_DONE_LAT);
     settle();
     check(lq_psearch_done && lq_psearch_done_tag == 9, "report of the flagging search");
     check(ordf_valid[0] && ordf_tag(0) == 10, "request moved to the older entry 2");
@@ -594,6 +597,61 @@ module tb_nas_lq;
     commit(0, 4);
     tick();
     check(!lq_valid[4], "commit frees entry 4");
+
+    // -------------------------------------------------------------------------
+    // Forwarding walk: marks judged at the FP1 compare
+    // -------------------------------------------------------------------------
+    // A walking load reports nothing in c2 and its forward outcome with its
+    // result in c3. The search of its FP1 store (tag 90) in any cycle from c0
+    // to the FP1 compare is covered by the forward from that store.
+    for (int k = 0; k < 4; k++) begin
+      make_load(50 + 2 * k, 1, 140 + k, 100, ADDR_C, 8'h0f, 'h050 + k);
+      sel(50 + 2 * k);
+      for (int c = 0; c < 4; c++) begin
+        if (c == k) rsearch(1, 90, ADDR_C, 8'h01);
+        if (c == 3) begin
+          fwd(50 + 2 * k, 1'b1, 90);
+          res(50 + 2 * k, RES_BOUND);
+        end
+        tick();
+      end
+      tick(3);
+      check(dut.entry_bound[50+2*k] && dut.entry_fwd_valid[50+2*k] && !dut.flag_valid[50+2*k],
+            $sformatf("search in c%0d covered by the forward from FP1", k));
+    end
+
+    // a younger store searched in c1 flags it
+    make_load(58, 1, 150, 100, ADDR_C + 8, 8'h0f, 'h058);
+    sel(58);
+    tick();
+    rsearch(1, 95, ADDR_C + 8, 8'h01);
+    tick(2);
+    fwd(58, 1'b1, 90);
+    res(58, RES_BOUND);
+    tick(3);
+    settle();
+    check(dut.flag_store[58] && dut.u_search.g_entry[58].flag_tag_q == 95 &&
+          ordf_valid[1] && ordf_tag(1) == 150, "younger store flags the FP1 forward");
+    flush(1, 150);
+    tick();
+
+    // A mark left in c0 becomes a flag at the FP1 compare in S+3, and the
+    // request is raised with the pre-commit report in S+5.
+    make_load(60, 1, 160, 100, ADDR_C + 16, 8'h0f, 'h060);
+    sel(60);
+    psearch(1, 96, ADDR_C + 16, 8'h01);
+    tick(3);
+    fwd(60, 1'b0, 0);
+    res(60, RES_BOUND);
+    tick();
+    settle();
+    check(!ordf_valid[1] && !lq_psearch_done, "no request or report in S+4");
+    tick();
+    settle();
+    check(ordf_valid[1] && ordf_tag(1) == 160 && lq_psearch_done && lq_psearch_done_tag == 96,
+          "request and report of a walking load's mark in S+5");
+    flush(1, 140);
+    tick();
 
     // -------------------------------------------------------------------------
     // Waits and wake-ups
