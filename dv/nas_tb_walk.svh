@@ -519,10 +519,12 @@
     // Part A: SA's data comes first and its address last, and the load's
     // operand comes from six cycles before to six after that address, so
     // that SA's resolution search falls in each cycle around the select.
-    // Part B: an older store S0 that no prediction names gets its data from
-    // two cycles before to eight after the load's operand, so that SA's
+    // Part B: an older store S0 that no prediction names gets its data
+    // around the load's operand, so that SA's
     // pre-commit search waits for S0's and falls in each cycle around the
-    // load's access. The load must forward from SA with no ordering flush.
+    // load's access. S0's data comes from nine cycles before to three after
+    // the load's operand, because a store is reported several cycles after
+    // it completes. The load must forward from SA with no ordering flush.
     function void build_fp1_search();
       int offsets[10] = '{-6, -3, -2, -1, 0, 1, 2, 3, 4, 6};
       for (int t = 0; t < THREADS; t++) begin
@@ -538,7 +540,7 @@
             void'(put(e, "L", t, KIND_LOAD, 2'd3, walk_word(t, 0), WITHHELD, 0, load_pc(t)));
             close_episode(e);
           end
-          for (int d = -2; d <= 8; d++) begin
+          for (int d = 0; d <= 12; d++) begin
             nas_episode e;
             e = open_episode(d);
             e.at["part"] = 1;
@@ -563,19 +565,24 @@
         release_addr(ep.op["L"], cycle + 8 + longint'(ep.variant));
         ep.stage = 1;
       end else begin
-        if (!ep.seen("L.acc") || !ep.seen("SA.cmpl") || !ep.seen("SB.cmpl") || !ep.seen("S0.addr"))
+        // SA and SB cannot be reported before S0, so their operands are
+        // waited for instead
+        if (!ep.seen("L.acc") || !ep.seen("SA.addr") || !ep.seen("SA.data") ||
+            !ep.seen("SB.addr") || !ep.seen("SB.data") || !ep.seen("S0.addr"))
           return;
-        release_addr(ep.op["L"], cycle + 4);
-        release_data(ep.op["S0"], cycle + 4 + longint'(ep.variant));
+        release_addr(ep.op["L"], cycle + 10);
+        release_data(ep.op["S0"], cycle + 1 + longint'(ep.variant));
         ep.stage = 1;
       end
     endfunction
 
     function void measure_fp1_search();
       if (!check_walk("L", 0, pick(int'(ep.get("part")), "address sweep", "report sweep"))) return;
-      if (ep.get("part") == 0)
+      if (ep.get("part") == 0) begin
         count({"scenario_second_address_to_select_",
                offset_name(ep.get("L.sel") - ep.get("SA.addr"))});
+        if (ep.get("L.sel") - ep.get("SA.addr") <= 4) count("scenario_second_address_close");
+      end
       else if (ep.seen("SA.cmpl") && ep.seen("L.req"))
         count({"scenario_second_report_after_request_",
                offset_name(ep.get("SA.cmpl") - ep.get("L.req"))});
@@ -713,7 +720,11 @@
 
     function void measure_clear_flush();
       string what;
-      if (!ep.seen("walk_sel") || ep.get("L.req") != ep.get("walk_sel") + 1) return;
+      // A load flushed in the cycle of its L1 request has no request of its own
+      if (!ep.seen("walk_sel")) return;
+      if (ep.get("L.req") != ep.get("walk_sel") + 1 &&
+          !(ep.get("kind") == 1 && ep.get("flush_at") == ep.get("walk_sel") + 1))
+        return;
       what = $sformatf("%s at select + %0d",
                        pick(int'(ep.get("kind")), "clear", "flush of the load",
                             "flush of a younger load", "flush of the other thread"), ep.variant);
@@ -1215,6 +1226,7 @@
         "fp1_partial":
           for (int v = 0; v < 3; v++) env.need($sformatf("scenario_partial_wait_variant_%0d", v), 6);
         "fp1_search_window": begin
+          env.need("scenario_second_address_close", 8);
           for (int d = 0; d <= 4; d++)
             env.need($sformatf("scenario_second_report_after_request_%0d", d), 1);
         end
