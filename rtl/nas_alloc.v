@@ -26,6 +26,7 @@ module nas_alloc (
     sq_free_thread,
     sq_free_idx,
     pred_hold_req,
+    pred_train_pending,
     amo_disp_ready,
     alloc_accept_d0,
     alloc_lq_wr_d0,
@@ -97,6 +98,7 @@ module nas_alloc (
   input  wire [TID_W-1:0]                    sq_free_thread;
   input  wire [SQ_IDX_W-1:0]                 sq_free_idx;
   input  wire                                pred_hold_req;
+  input  wire [NAS_THREADS-1:0]              pred_train_pending;
   input  wire [NAS_THREADS-1:0]              amo_disp_ready;
 
   output wire [DISP_SLOTS-1:0]               alloc_accept_d0;
@@ -773,7 +775,8 @@ module nas_alloc (
       assign sq_fit = (sq_total_ahead <= SQ_READY_TOTAL) & (sq_count_ahead <= SQ_READY_OWN);
       assign flush_now = flush_valid & (flush_thread == thread);
 
-      assign ready_next[thread] = lq_fit & sq_fit & ~pred_hold_req & ~flush_now;
+      assign ready_next[thread] = lq_fit & sq_fit & ~pred_hold_req & ~pred_train_pending[thread] &
+                                  ~flush_now;
     end
   endgenerate
 

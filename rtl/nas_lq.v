@@ -64,6 +64,7 @@ module nas_lq (
     sq_psearch_addr,
     sq_psearch_mask,
     pred_train_ready,
+    pred_train_pending,
     ordf_ready,
     lq_valid,
     lq_thread,
@@ -91,6 +92,7 @@ module nas_lq (
     lq_train_thread,
     lq_train_pred_idx,
     lq_train_dist,
+    lq_train_hold,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -180,6 +182,7 @@ module nas_lq (
 
   // training and ordering-flush handshakes
   input  wire                                pred_train_ready;
+  input  wire [NAS_THREADS-1:0]              pred_train_pending;
   input  wire [NAS_THREADS-1:0]              ordf_ready;
 
   // entry state
@@ -215,6 +218,7 @@ module nas_lq (
   output wire [TID_W-1:0]                    lq_train_thread;
   output wire [PRED_IDX_W-1:0]               lq_train_pred_idx;
   output wire [DIST_W-1:0]                   lq_train_dist;
+  output wire [NAS_THREADS-1:0]              lq_train_hold;
 
   // ordering-flush requests and events
   output wire [NAS_THREADS-1:0]              ordf_valid;
@@ -701,6 +705,8 @@ module nas_lq (
   wire [2*LQ_ENTRIES-1:0]                    search_flag;
   wire [2*LQ_ENTRIES-1:0]                    search_mark;
   wire [2*TID_W-1:0]                         search_thread;
+  wire [NAS_THREADS-1:0]                     train_push;
+  wire [NAS_THREADS-1:0]                     train_lost;
 
   nas_lq_search u_search (
       .clk                   (clk),
@@ -778,11 +784,13 @@ module nas_lq (
       .lsm_older             (lsm_older),
       .ordf_ready            (ordf_ready),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .entry_valid           (entry_valid),
       .entry_thread          (entry_thread),
       .entry_rob_tag         (entry_rob_tag),
       .entry_store_tail      (entry_store_tail),
       .entry_pred_idx        (entry_pred_idx),
+      .entry_kill            (entry_kill),
       .flag_valid            (flag_valid),
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),
@@ -794,18 +802,21 @@ module nas_lq (
       .lq_train_valid        (lq_train_valid),
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
-      .lq_train_dist         (lq_train_dist)
+      .lq_train_dist         (lq_train_dist),
+      .lq_train_hold         (lq_train_hold),
+      .train_push            (train_push),
+      .train_lost            (train_lost)
   );
 
   // ===========================================================================
   // Nets without a use in this unit
   // ===========================================================================
   // The LQ is written only for loads, and ages come from the load age matrix,
-  // so the op kind and the load tag are not kept. Marks and search hits are
-  // read by the bound checker only.
+  // so the op kind and the load tag are not kept. Marks, search hits and
+  // training pushes are read by the bound checker only.
   wire unused_nets;
 
   assign unused_nets = ^{disp_kind, alloc_load_tag_d0, unused_grant, mark_valid, search_flag,
-                         search_mark, search_thread};
+                         search_mark, search_thread, train_push, train_lost};
 
 endmodule

@@ -11,11 +11,13 @@ module nas_lq_ordf (
     lsm_older,
     ordf_ready,
     pred_train_ready,
+    pred_train_pending,
     entry_valid,
     entry_thread,
     entry_rob_tag,
     entry_store_tail,
     entry_pred_idx,
+    entry_kill,
     flag_valid,
     flag_store,
     flag_coh,
@@ -27,7 +29,10 @@ module nas_lq_ordf (
     lq_train_valid,
     lq_train_thread,
     lq_train_pred_idx,
-    lq_train_dist
+    lq_train_dist,
+    lq_train_hold,
+    train_push,
+    train_lost
 );
 
 `include "nas_params.vh"
@@ -55,6 +60,7 @@ module nas_lq_ordf (
   // handshakes
   input  wire [NAS_THREADS-1:0]              ordf_ready;
   input  wire                                pred_train_ready;
+  input  wire [NAS_THREADS-1:0]              pred_train_pending;
 
   // entry state
   input  wire [LQ_ENTRIES-1:0]               entry_valid;
@@ -62,6 +68,7 @@ module nas_lq_ordf (
   input  wire [LQ_ENTRIES*ROB_TAG_W-1:0]     entry_rob_tag;
   input  wire [LQ_ENTRIES*TAG_W-1:0]         entry_store_tail;
   input  wire [LQ_ENTRIES*PRED_IDX_W-1:0]    entry_pred_idx;
+  input  wire [LQ_ENTRIES-1:0]               entry_kill;
   input  wire [LQ_ENTRIES-1:0]               flag_valid;
   input  wire [LQ_ENTRIES-1:0]               flag_store;
   input  wire [LQ_ENTRIES-1:0]               flag_coh;
@@ -78,6 +85,11 @@ module nas_lq_ordf (
   output wire [TID_W-1:0]                    lq_train_thread;
   output wire [PRED_IDX_W-1:0]               lq_train_pred_idx;
   output wire [DIST_W-1:0]                   lq_train_dist;
+
+  // dispatch hold and queue pushes
+  output wire [NAS_THREADS-1:0]              lq_train_hold;
+  output wire [NAS_THREADS-1:0]              train_push;
+  output wire [NAS_THREADS-1:0]              train_lost;
 
   // ===========================================================================
   // Age compare
@@ -167,8 +179,6 @@ module nas_lq_ordf (
   reg  [NAS_THREADS*ROB_TAG_W-1:0]           req_rob_tag_q;
   reg  [NAS_THREADS-1:0]                     req_train_q;
   reg  [NAS_THREADS-1:0]                     req_coh_q;
-  reg  [NAS_THREADS*PRED_IDX_W-1:0]          req_pred_idx_q;
-  reg  [NAS_THREADS*DIST_W-1:0]              req_dist_q;
   reg  [NAS_THREADS-1:0]                     blocked_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -183,11 +193,6 @@ module nas_lq_ordf (
       req_train_q   <= pick_store;
       req_coh_q     <= pick_coh;
     end
-  end
-
-  always @(posedge clk) begin
-    req_pred_idx_q <= pick_pred_idx;
-    req_dist_q     <= pick_dist;
   end
 
   // ===========================================================================
@@ -273,8 +278,11 @@ module nas_lq_ordf (
   // ===========================================================================
   // Training queue
   // ===========================================================================
-  // Each transfer of a load flagged by a store pushes one request. A push
-  // that finds the queue full is dropped.
+  // A load flagged by a store pushes one request in the cycle it is picked,
+  // so the request reaches the head no later than the cycle in which its
+  // ordering-flush request is raised, when the queue was empty. A load that
+  // is killed in that cycle trains nothing. A push that finds the queue full
+  // is dropped.
   reg  [TRAIN_DEPTH*TID_W-1:0]               train_thread_q;
   reg  [TRAIN_DEPTH*PRED_IDX_W-1:0]          train_pred_idx_q;
   reg  [TRAIN_DEPTH*DIST_W-1:0]              train_dist_q;
@@ -284,24 +292,41 @@ module nas_lq_ordf (
 
   localparam [TRAIN_CNT_W-1:0] TRAIN_FULL = TRAIN_DEPTH[TRAIN_CNT_W-1:0];
 
+  reg  [NAS_THREADS-1:0]                     train_new;
   reg  [NAS_THREADS-1:0]                     push;
+  reg  [NAS_THREADS-1:0]                     lost;
   reg  [NAS_THREADS*TRAIN_PTR_W-1:0]         push_slot;
   reg  [TRAIN_CNT_W-1:0]                     push_fill;
   reg  [TRAIN_PTR_W-1:0]                     push_ptr;
   wire                                       pop;
   integer                                    push_thread;
 
+  // store-flagged pick, new to the request register or newly store-flagged
+  always @(*) begin
+    for (push_thread = 0; push_thread < NAS_THREADS; push_thread = push_thread + 1) begin
+      train_new[push_thread] =
+          pick_store[push_thread] &&
+          (!req_train_q[push_thread] ||
+           (|(pick[push_thread*LQ_ENTRIES+:LQ_ENTRIES] &
+              ~req_entry_q[push_thread*LQ_ENTRIES+:LQ_ENTRIES]))) &&
+          !(|(pick[push_thread*LQ_ENTRIES+:LQ_ENTRIES] & entry_kill));
+    end
+  end
+
   always @(*) begin
     push      = {NAS_THREADS{1'b0}};
+    lost      = {NAS_THREADS{1'b0}};
     push_slot = {(NAS_THREADS * TRAIN_PTR_W) {1'b0}};
     push_fill = train_count_q;
     push_ptr  = train_wr_q;
     for (push_thread = 0; push_thread < NAS_THREADS; push_thread = push_thread + 1) begin
       push_slot[push_thread*TRAIN_PTR_W+:TRAIN_PTR_W] = push_ptr;
-      if (transfer[push_thread] && req_train_q[push_thread] && (push_fill != TRAIN_FULL)) begin
+      if (train_new[push_thread] && (push_fill != TRAIN_FULL)) begin
         push[push_thread] = 1'b1;
         push_fill         = push_fill + 1'b1;
         push_ptr          = push_ptr + 1'b1;
+      end else if (train_new[push_thread]) begin
+        lost[push_thread] = 1'b1;
       end
     end
   end
@@ -328,9 +353,9 @@ module nas_lq_ordf (
         train_thread_q[push_slot[wr_thread*TRAIN_PTR_W+:TRAIN_PTR_W]*TID_W+:TID_W] <=
             wr_thread[TID_W-1:0];
         train_pred_idx_q[push_slot[wr_thread*TRAIN_PTR_W+:TRAIN_PTR_W]*PRED_IDX_W+:PRED_IDX_W] <=
-            req_pred_idx_q[wr_thread*PRED_IDX_W+:PRED_IDX_W];
+            pick_pred_idx[wr_thread*PRED_IDX_W+:PRED_IDX_W];
         train_dist_q[push_slot[wr_thread*TRAIN_PTR_W+:TRAIN_PTR_W]*DIST_W+:DIST_W] <=
-            req_dist_q[wr_thread*DIST_W+:DIST_W];
+            pick_dist[wr_thread*DIST_W+:DIST_W];
       end
     end
   end
@@ -339,5 +364,42 @@ module nas_lq_ordf (
   assign lq_train_thread   = train_thread_q[train_rd_q*TID_W+:TID_W];
   assign lq_train_pred_idx = train_pred_idx_q[train_rd_q*PRED_IDX_W+:PRED_IDX_W];
   assign lq_train_dist     = train_dist_q[train_rd_q*DIST_W+:DIST_W];
+
+  assign train_push = push;
+  assign train_lost = lost;
+
+  // ===========================================================================
+  // Dispatch hold
+  // ===========================================================================
+  // A thread's dispatch is held while a training request of the thread waits
+  // in the queue or is with the predictor. The queue is counted per thread,
+  // because only its head is presented and the predictor sees that one alone.
+  reg  [NAS_THREADS*TRAIN_CNT_W-1:0]         queued_q;
+
+  genvar hold_thread;
+  generate
+    for (hold_thread = 0; hold_thread < NAS_THREADS; hold_thread = hold_thread + 1) begin : g_hold
+      localparam [TID_W-1:0] THREAD_ID = hold_thread;
+
+      wire                                   popped;
+      wire [TRAIN_CNT_W-1:0]                 queued;
+
+      assign popped = pop && (lq_train_thread == THREAD_ID);
+      assign queued = queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W] <= {TRAIN_CNT_W{1'b0}};
+        end else begin
+          queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W] <=
+              queued + {{(TRAIN_CNT_W - 1) {1'b0}}, push[hold_thread]} -
+              {{(TRAIN_CNT_W - 1) {1'b0}}, popped};
+        end
+      end
+
+      assign lq_train_hold[hold_thread] = pred_train_pending[hold_thread] ||
+                                          (queued != {TRAIN_CNT_W{1'b0}});
+    end
+  endgenerate
 
 endmodule

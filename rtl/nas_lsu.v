@@ -296,6 +296,7 @@ module nas_lsu (
   wire [TID_W-1:0]                      lq_train_thread;
   wire [PRED_IDX_W-1:0]                 lq_train_pred_idx;
   wire [DIST_W-1:0]                     lq_train_dist;
+  wire [NAS_THREADS-1:0]                lq_train_hold;
   wire [NAS_THREADS-1:0]                lq_ordf_event;
   wire                                  lq_coh_replay_event;
 
@@ -405,6 +406,7 @@ module nas_lsu (
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
+      .pred_train_pending    (lq_train_hold),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
@@ -576,6 +578,7 @@ module nas_lsu (
       .sq_psearch_addr       (sq_psearch_addr),
       .sq_psearch_mask       (sq_psearch_mask),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .ordf_ready            (ordf_ready),
       .lq_valid              (lq_valid),
       .lq_thread             (lq_thread),
@@ -603,6 +606,7 @@ module nas_lsu (
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
       .lq_train_dist         (lq_train_dist),
+      .lq_train_hold         (lq_train_hold),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),
@@ -843,10 +847,9 @@ module nas_lsu (
   // Nets without a load in the design
   // ===========================================================================
   // The walk event is an observation point that tests read by hierarchical
-  // reference. The predictor's training-pending flags have no load in this
-  // revision.
+  // reference.
   wire unused_nets;
 
-  assign unused_nets = ^{ldp_walk_event, pred_train_pending};
+  assign unused_nets = ^{ldp_walk_event};
 
 endmodule

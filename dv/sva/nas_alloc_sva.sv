@@ -21,6 +21,7 @@ module nas_alloc_sva (
     sq_free_thread,
     sq_free_idx,
     pred_hold_req,
+    pred_train_pending,
     amo_disp_ready,
     alloc_accept_d0,
     alloc_lq_wr_d0,
@@ -82,6 +83,7 @@ module nas_alloc_sva (
   input wire [TID_W-1:0]                    sq_free_thread;
   input wire [SQ_IDX_W-1:0]                 sq_free_idx;
   input wire                                pred_hold_req;
+  input wire [NAS_THREADS-1:0]              pred_train_pending;
   input wire [NAS_THREADS-1:0]              amo_disp_ready;
   input wire [DISP_SLOTS-1:0]               alloc_accept_d0;
   input wire [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
@@ -299,6 +301,8 @@ module nas_alloc_sva (
           !amo_disp_ready[thread] |-> !disp_ready[thread]);
       a_ready_after_flush: assert property (@(posedge clk) disable iff (!rst_n)
           flush_valid && flush_thread == thread |=> !ready_q[thread]);
+      a_ready_after_train: assert property (@(posedge clk) disable iff (!rst_n)
+          pred_train_pending[thread] |=> !disp_ready[thread]);
       a_no_alloc_in_f1: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_flush_f1 && alloc_flush_thread_f1 == thread |-> !ready_q[thread]);
     end

@@ -31,6 +31,7 @@ module nas_lq_sva (
     sq_psearch_thread,
     sq_psearch_tag,
     pred_train_ready,
+    pred_train_pending,
     ordf_ready,
     lq_valid,
     lq_thread,
@@ -48,6 +49,7 @@ module nas_lq_sva (
     lq_train_thread,
     lq_train_pred_idx,
     lq_train_dist,
+    lq_train_hold,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -65,7 +67,9 @@ module nas_lq_sva (
     search_flag,
     search_mark,
     search_thread,
-    coh_flag
+    coh_flag,
+    train_push,
+    train_lost
 );
 
 `include "nas_params.vh"
@@ -106,6 +110,7 @@ module nas_lq_sva (
   input  logic [TID_W-1:0]                    sq_psearch_thread;
   input  logic [TAG_W-1:0]                    sq_psearch_tag;
   input  logic                                pred_train_ready;
+  input  logic [NAS_THREADS-1:0]              pred_train_pending;
   input  logic [NAS_THREADS-1:0]              ordf_ready;
   input  logic [LQ_ENTRIES-1:0]               lq_valid;
   input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
@@ -123,6 +128,7 @@ module nas_lq_sva (
   input  logic [TID_W-1:0]                    lq_train_thread;
   input  logic [PRED_IDX_W-1:0]               lq_train_pred_idx;
   input  logic [DIST_W-1:0]                   lq_train_dist;
+  input  logic [NAS_THREADS-1:0]              lq_train_hold;
   input  logic [NAS_THREADS-1:0]              ordf_valid;
   input  logic [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
   input  logic [NAS_THREADS-1:0]              lq_ordf_event;
@@ -141,6 +147,8 @@ module nas_lq_sva (
   input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_mark;
   input  logic [SEARCH_PORTS*TID_W-1:0]       search_thread;
   input  logic [LQ_ENTRIES-1:0]               coh_flag;
+  input  logic [NAS_THREADS-1:0]              train_push;
+  input  logic [NAS_THREADS-1:0]              train_lost;
 
   // ===========================================================================
   // Reference functions
@@ -420,12 +428,14 @@ module nas_lq_sva (
   // ===========================================================================
   // Training queue
   // ===========================================================================
-  // Reference occupancy: one push per transfer of a load that was
-  // store-flagged when it was picked (the cycle before), while there is room,
-  // and one pop per accepted request.
+  // Reference occupancy: one push per store-flagged load that the request
+  // register takes, in the cycle before, while there is room, and one pop per
+  // accepted request. The per-thread counts give the dispatch hold.
   logic [LQ_ENTRIES-1:0] flag_store_q;
   int                    train_count_q;
   int                    train_fill;
+  int                    queued_q [NAS_THREADS];
+  int                    queued_next [NAS_THREADS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,21 +448,82 @@ module nas_lq_sva (
   always_comb begin
     train_fill = train_count_q;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      if (transfer[t] &&
-          named_store_flag(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], flag_store_q) &&
-          (train_fill < TRAIN_DEPTH)) begin
-        train_fill++;
-      end
+      queued_next[t] = queued_q[t] + int'(train_push[t]) -
+                       int'(lq_train_valid && pred_train_ready && (lq_train_thread == TID_W'(t)));
+      if (train_push[t]) train_fill++;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       train_count_q <= 0;
+      queued_q      <= '{default: 0};
     end else begin
       train_count_q <= train_fill - int'(lq_train_valid && pred_train_ready);
+      queued_q      <= queued_next;
     end
   end
+
+  // a push finds room, a loss finds the queue full
+  a_train_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (train_push[0] -> train_count_q < TRAIN_DEPTH) &&
+                   (train_lost[0] -> train_count_q == TRAIN_DEPTH) &&
+                   (train_push[1] -> train_count_q + int'(train_push[0]) < TRAIN_DEPTH) &&
+                   (train_lost[1] -> train_count_q + int'(train_push[0]) == TRAIN_DEPTH));
+
+  // ROB tag of the request that the thread's last push or loss named
+  logic [NAS_THREADS-1:0]           pushed_q;
+  logic [NAS_THREADS-1:0]           trained_valid_q;
+  logic [NAS_THREADS*ROB_TAG_W-1:0] trained_tag_q;
+  logic [NAS_THREADS-1:0]           trained_valid;
+  logic [NAS_THREADS*ROB_TAG_W-1:0] trained_tag;
+
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      trained_valid[t] = pushed_q[t] || trained_valid_q[t];
+      trained_tag[t*ROB_TAG_W+:ROB_TAG_W] = pushed_q[t] ? ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W] :
+                                                          trained_tag_q[t*ROB_TAG_W+:ROB_TAG_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q        <= '0;
+      trained_valid_q <= '0;
+      trained_tag_q   <= '0;
+    end else begin
+      pushed_q        <= train_push | train_lost;
+      trained_valid_q <= trained_valid;
+      trained_tag_q   <= trained_tag;
+    end
+  end
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_train
+    // every raised request for a store flag was pushed one cycle before it
+    a_train_before_raise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ordf_valid[t] &&
+                     named_store_flag(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], flag_store_q)
+                     |-> trained_valid[t] &&
+                         trained_tag[t*ROB_TAG_W+:ROB_TAG_W] == ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W]);
+
+    // the pushed request is held while it is queued or with the predictor
+    a_train_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lq_train_hold[t] == (pred_train_pending[t] || (queued_q[t] != 0)));
+
+    a_train_push_then_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) train_push[t] |=> lq_train_hold[t]);
+
+    a_train_queued_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     queued_q[t] >= 0 && queued_q[t] <= TRAIN_DEPTH);
+  end
+
+  a_train_queued_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queued_q[0] + queued_q[1] == train_count_q);
 
   a_train_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -462,7 +533,7 @@ module nas_lq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    train_count_q >= 0 && train_count_q <= TRAIN_DEPTH);
 
-  a_train_hold :
+  a_train_head_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    lq_train_valid && !pred_train_ready |=>
                    lq_train_valid && $stable(lq_train_thread) && $stable(lq_train_pred_idx) &&

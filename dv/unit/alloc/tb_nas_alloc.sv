@@ -40,6 +40,7 @@ module tb_nas_alloc;
   logic [TID_W-1:0]                   sq_free_thread;
   logic [SQ_IDX_W-1:0]                sq_free_idx;
   logic                               pred_hold_req;
+  logic [NAS_THREADS-1:0]             pred_train_pending;
   logic [NAS_THREADS-1:0]             amo_disp_ready;
   wire  [DISP_SLOTS-1:0]              alloc_accept_d0;
   wire  [DISP_SLOTS-1:0]              alloc_lq_wr_d0;
@@ -83,6 +84,7 @@ module tb_nas_alloc;
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
+      .pred_train_pending    (pred_train_pending),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
@@ -232,6 +234,7 @@ module tb_nas_alloc;
     sq_free_thread = '0;
     sq_free_idx    = '0;
     pred_hold_req  = 1'b0;
+    pred_train_pending = '0;
     amo_disp_ready = '1;
   endtask
 
@@ -433,6 +436,9 @@ module tb_nas_alloc;
 
       // hold request
       pred_hold_req = ($urandom_range(0, 99) < pct_hold);
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        pred_train_pending[t] = ($urandom_range(0, 99) < pct_hold);
+      end
 
       // dispatch
       for (int s = 0; s < DISP_SLOTS; s++) begin
@@ -621,7 +627,7 @@ module tb_nas_alloc;
           ready_pred[t] =
               fits_two(base_lq[t] + use_load[t], base_lq[o] + use_load[o], LQ_ENTRIES, LQ_MIN) &&
               fits_two(base_sq[t] + use_store[t], base_sq[o] + use_store[o], SQ_ENTRIES, SQ_MIN) &&
-              !pred_hold_req && !(flush_valid && flush_thread == t);
+              !pred_hold_req && !pred_train_pending[t] && !(flush_valid && flush_thread == t);
         end
         for (int t = 0; t < NAS_THREADS; t++) begin
           load_tail[t]  = (load_tail[t] + use_load[t]) & 8'h7f;

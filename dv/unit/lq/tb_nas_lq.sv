@@ -72,6 +72,7 @@ module tb_nas_lq;
   logic [WORD_ADDR_W-1:0]              sq_psearch_addr;
   logic [MASK_W-1:0]                   sq_psearch_mask;
   logic                                pred_train_ready;
+  logic [NAS_THREADS-1:0]              pred_train_pending;
   logic [NAS_THREADS-1:0]              ordf_ready;
 
   wire  [LQ_ENTRIES-1:0]               lq_valid;
@@ -100,6 +101,7 @@ module tb_nas_lq;
   wire  [TID_W-1:0]                    lq_train_thread;
   wire  [PRED_IDX_W-1:0]               lq_train_pred_idx;
   wire  [DIST_W-1:0]                   lq_train_dist;
+  wire  [NAS_THREADS-1:0]              lq_train_hold;
   wire  [NAS_THREADS-1:0]              ordf_valid;
   wire  [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
   wire  [NAS_THREADS-1:0]              lq_ordf_event;
@@ -387,6 +389,7 @@ module tb_nas_lq;
     rst_n             = 1'b0;
     alloc_sq_head_tag = '0;
     pred_train_ready  = 1'b1;
+    pred_train_pending = '0;
     ordf_ready        = '0;
     idle_inputs();
     repeat (3) @(posedge clk);
@@ -506,15 +509,25 @@ module tb_nas_lq;
     tick();
     settle();
     check(ordf_valid[0] && ordf_tag(0) == 11, "request for entry 3 three cycles after search");
+    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h2aa &&
+          lq_train_dist == 3 && lq_train_hold == 2'b01,
+          "training of entry 3 presented and dispatch held as its request is raised");
 
+    // the training of entry 2 waits in the queue and holds dispatch
+    tick();
+    pred_train_ready = 1'b0;
     psearch(0, 9, ADDR_A, 8'h80);
-    tick(PSEARCH_DONE_LAT);
+    tick(3);
+    settle();
+    check(ordf_valid[0] && ordf_tag(0) == 10, "request moved to the older entry 2");
+    check(lq_train_valid && lq_train_pred_idx == 'h155 && lq_train_dist == 0 &&
+          lq_train_hold == 2'b01, "training of entry 2 presented as its request is raised");
+    tick(PSEARCH_DONE_LAT - 3);
     settle();
     check(lq_psearch_done && lq_psearch_done_tag == 9, "report of the flagging search");
-    check(ordf_valid[0] && ordf_tag(0) == 10, "request moved to the older entry 2");
+    check(ordf_valid[0] && ordf_tag(0) == 10, "request still names entry 2");
     check(!ordf_valid[1], "no request for thread 1");
 
-    pred_train_ready = 1'b0;
     ordf_ready[0]    = 1'b1;
     settle();
     check(lq_ordf_event[0], "transfer event");
@@ -528,7 +541,11 @@ module tb_nas_lq;
     check(lq_train_valid && lq_train_pred_idx == 'h155, "training request held");
     pred_train_ready = 1'b1;
     tick();
-    check(!lq_train_valid, "training request taken");
+    check(!lq_train_valid && lq_train_hold == 2'b00, "training request taken");
+    pred_train_pending = 2'b01;
+    settle();
+    check(lq_train_hold == 2'b01, "hold follows the predictor while it trains");
+    pred_train_pending = 2'b00;
     expect_no_request(0, 3, "no request before the answering flush");
 
     // flush from entry 2: both loads go, nothing is requested
@@ -700,14 +717,14 @@ module tb_nas_lq;
     tick(3);
     settle();
     check(ordf_valid[0] && ordf_tag(0) == 40, "store 28 flags the load with no saved tag");
+    distance = 30 - 1 - 28;
+    check(lq_train_valid && lq_train_dist == DIST_W'(distance) && lq_train_pred_idx == 'h044,
+          "training distance 1");
     ordf_ready[0] = 1'b1;
     tick();
     ordf_ready = '0;
     settle();
     check(!ordf_valid[0], "quiet after transfer");
-    distance = 30 - 1 - 28;
-    check(lq_train_valid && lq_train_dist == DIST_W'(distance) && lq_train_pred_idx == 'h044,
-          "training distance 1");
     tick();
     flush(0, 40);
     tick();
@@ -924,6 +941,9 @@ module tb_nas_lq;
     settle();
     check(ordf_valid == 2'b11 && ordf_tag(0) == 121 && ordf_tag(1) == 121,
           "requests of both threads");
+    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h3 && lq_train_dist == 9,
+          "thread 0 training first");
+    check(lq_train_hold == 2'b11, "both threads held as their requests are raised");
     check(dut.flag_store[44] && dut.flag_store[45] && dut.flag_coh[44] && dut.flag_coh[45],
           "store and coherence flags on both loads");
     ordf_ready = 2'b11;
@@ -933,13 +953,12 @@ module tb_nas_lq;
     ordf_ready = '0;
     settle();
     check(lq_coh_replay_event, "second coherence event one cycle later");
-    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h3 && lq_train_dist == 9,
-          "thread 0 training first");
+    check(lq_train_valid && lq_train_thread == 1 && lq_train_pred_idx == 'h4 && lq_train_dist == 8,
+          "thread 1 training second");
+    check(lq_train_hold == 2'b10, "thread 0 released after its training is taken");
     tick();
     settle();
     check(!lq_coh_replay_event, "backlog empty");
-    check(lq_train_valid && lq_train_thread == 1 && lq_train_pred_idx == 'h4 && lq_train_dist == 8,
-          "thread 1 training second");
     flush(0, 120);
     tick();
     flush(1, 120);
