@@ -560,10 +560,20 @@ module nas_ldpipe (
 
   assign c2_report = c2_pass && !c2_walk_go;
 
+  // A load that waits at c3 for a partial store fixes no value in this issue,
+  // so it reports a forward from the store just before its store tail. No
+  // recheck mark or search then flags it, and the retry at c3 clears the
+  // saved tag. A filter wait is still flagged, because that flag is often the
+  // only training of a load that has no prediction yet.
+  wire                                       c2_waits;
+
+  assign c2_waits = c2_partial;
+
   assign ldp_fwd_valid_c2 = c2_report;
   assign ldp_fwd_idx_c2   = c2_idx_q;
-  assign ldp_fwd_hit_c2   = c2_report && c2_full_forward;
-  assign ldp_fwd_tag_c2   = sq_fp_tag_c2;
+  assign ldp_fwd_hit_c2   = c2_report && (c2_full_forward || c2_waits);
+  assign ldp_fwd_tag_c2   = c2_waits ? (c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1}) :
+                                       sq_fp_tag_c2;
 
   // ===========================================================================
   // C3: outcome, merge and alignment

@@ -69,6 +69,7 @@ module nas_ldpipe_sva (
     c2_walk_q,
     c2_full_forward,
     c2_partial,
+    c2_waits,
     c3_again_q,
     c3_walk_forward,
     c4_cancel_q
@@ -148,6 +149,7 @@ module nas_ldpipe_sva (
   input  logic                                c2_walk_q;
   input  logic                                c2_full_forward;
   input  logic                                c2_partial;
+  input  logic                                c2_waits;
   input  logic                                c3_again_q;
   input  logic                                c3_walk_forward;
   input  logic                                c4_cancel_q;
@@ -315,6 +317,22 @@ module nas_ldpipe_sva (
 
   a_fwd_hit_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_fwd_hit_c2 |-> ldp_fwd_valid_c2);
+
+  // A hit reported without a forward is an issue that waits at c3 for a
+  // partial store.
+  a_hit_forward_or_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_hit_c2 |-> c2_full_forward || c2_waits);
+
+  a_wait_retries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_valid_c2 && c2_waits && !c2_walk_q |=>
+                   !ldp_res_valid_c3 || (ldp_res_kind_c3 == RES_WAIT_STORE));
+
+  a_walk_wait_retries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_fwd_valid_c2 && c2_waits && c2_walk_q |->
+                   ldp_res_valid_c3 && (ldp_res_kind_c3 == RES_WAIT_STORE));
 
   a_res_from_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -270,6 +270,7 @@ module tb_nas_ldpipe;
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
   int cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel, cnt_walk_exempt;
   int cnt_walk_kill;
+  int cnt_wait_hit_c2;
 
   // ===========================================================================
   // Reference functions
@@ -602,8 +603,13 @@ module tb_nas_ldpipe;
     if (!wkr.v) check("fwd valid", ldp_fwd_valid_c2 == (exp && !n3.walk));
     if (exp && !n3.walk) begin
       check("fwd idx", ldp_fwd_idx_c2 == c2r.idx);
-      check("fwd hit", ldp_fwd_hit_c2 == n3.full);
-      if (n3.full) begin
+      // an issue that waits for a partial store reports a hit from the store
+      // before its tail
+      check("fwd hit", ldp_fwd_hit_c2 == (n3.full || n3.partial));
+      if (n3.partial) begin
+        check("wait tag", ldp_fwd_tag_c2 == c2r.tail - 1'b1);
+        cnt_wait_hit_c2++;
+      end else if (n3.full) begin
         check("fwd tag", ldp_fwd_tag_c2 == ftag);
         cnt_fwd_hit_c2++;
       end
@@ -637,8 +643,9 @@ module tb_nas_ldpipe;
       check("walk fwd valid", ldp_fwd_valid_c2 == !killed_ref(wkr.thr, wkr.rob));
       if (!killed_ref(wkr.thr, wkr.rob)) begin
         check("walk fwd idx", ldp_fwd_idx_c2 == wkr.idx);
-        check("walk fwd hit", ldp_fwd_hit_c2 == w_full);
-        if (w_full) check("walk fwd tag", ldp_fwd_tag_c2 == w_tag);
+        check("walk fwd hit", ldp_fwd_hit_c2 == (w_full || w_partial));
+        if (w_partial) check("walk wait tag", ldp_fwd_tag_c2 == wkr.tail - 1'b1);
+        else if (w_full) check("walk fwd tag", ldp_fwd_tag_c2 == w_tag);
       end else begin
         check("walk fwd hit without valid", !ldp_fwd_hit_c2);
       end
@@ -790,8 +797,9 @@ module tb_nas_ldpipe;
     $display("outcomes bound %0d miss %0d replay %0d wait-store %0d wait-drain %0d trap %0d",
              cnt_kind[RES_BOUND], cnt_kind[RES_MISS], cnt_kind[RES_REPLAY],
              cnt_kind[RES_WAIT_STORE], cnt_kind[RES_WAIT_DRAIN], cnt_kind[RES_TRAP]);
-    $display("compares %0d, c2 full forwards %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
-             cnt_cmp, cnt_fwd_hit_c2, cnt_fwd, cnt_exempt_unsearched, cnt_exempt_single, cnt_neg);
+    $display("compares %0d, c2 full forwards %0d, c2 wait hits %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
+             cnt_cmp, cnt_fwd_hit_c2, cnt_wait_hit_c2, cnt_fwd, cnt_exempt_unsearched,
+             cnt_exempt_single, cnt_neg);
     $display("walks %0d: FP1 forwards %0d, partial %0d, no match %0d, L1 write cancelled %0d, filter wait lifted %0d, killed %0d",
              cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel,
              cnt_walk_exempt, cnt_walk_kill);
@@ -804,7 +812,7 @@ module tb_nas_ldpipe;
           cnt_kind[RES_REPLAY] > 0 && cnt_kind[RES_WAIT_STORE] > 0 &&
           cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
     check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
-          cnt_exempt_single > 0 && cnt_neg > 0);
+          cnt_exempt_single > 0 && cnt_neg > 0 && cnt_wait_hit_c2 > 0);
     check("walk case not reached", cnt_walk_fwd > 0 && cnt_walk_partial > 0 && cnt_walk_none > 0 &&
           cnt_walk_cancel > 0 && cnt_walk_exempt > 0 && cnt_walk_kill > 0);
 
