@@ -178,6 +178,7 @@ module nas_lq_ordf (
   reg  [NAS_THREADS*LQ_ENTRIES-1:0]          req_entry_q;
   reg  [NAS_THREADS*ROB_TAG_W-1:0]           req_rob_tag_q;
   reg  [NAS_THREADS-1:0]                     req_train_q;
+  reg  [NAS_THREADS*TAG_W-1:0]               req_flag_tag_q;
   reg  [NAS_THREADS-1:0]                     req_coh_q;
   reg  [NAS_THREADS-1:0]                     blocked_q;
 
@@ -185,13 +186,15 @@ module nas_lq_ordf (
     if (!rst_n) begin
       req_entry_q   <= {(NAS_THREADS * LQ_ENTRIES) {1'b0}};
       req_rob_tag_q <= {(NAS_THREADS * ROB_TAG_W) {1'b0}};
-      req_train_q   <= {NAS_THREADS{1'b0}};
-      req_coh_q     <= {NAS_THREADS{1'b0}};
+      req_train_q    <= {NAS_THREADS{1'b0}};
+      req_flag_tag_q <= {(NAS_THREADS * TAG_W) {1'b0}};
+      req_coh_q      <= {NAS_THREADS{1'b0}};
     end else begin
-      req_entry_q   <= pick;
-      req_rob_tag_q <= pick_rob_tag;
-      req_train_q   <= pick_store;
-      req_coh_q     <= pick_coh;
+      req_entry_q    <= pick;
+      req_rob_tag_q  <= pick_rob_tag;
+      req_train_q    <= pick_store;
+      req_flag_tag_q <= pick_flag_tag;
+      req_coh_q      <= pick_coh;
     end
   end
 
@@ -301,14 +304,17 @@ module nas_lq_ordf (
   wire                                       pop;
   integer                                    push_thread;
 
-  // store-flagged pick, new to the request register or newly store-flagged
+  // store-flagged pick, new to the request register, newly store-flagged or
+  // flagged again by a younger store
   always @(*) begin
     for (push_thread = 0; push_thread < NAS_THREADS; push_thread = push_thread + 1) begin
       train_new[push_thread] =
           pick_store[push_thread] &&
           (!req_train_q[push_thread] ||
            (|(pick[push_thread*LQ_ENTRIES+:LQ_ENTRIES] &
-              ~req_entry_q[push_thread*LQ_ENTRIES+:LQ_ENTRIES]))) &&
+              ~req_entry_q[push_thread*LQ_ENTRIES+:LQ_ENTRIES])) ||
+           (pick_flag_tag[push_thread*TAG_W+:TAG_W] !=
+            req_flag_tag_q[push_thread*TAG_W+:TAG_W])) &&
           !(|(pick[push_thread*LQ_ENTRIES+:LQ_ENTRIES] & entry_kill));
     end
   end

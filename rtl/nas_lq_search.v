@@ -269,7 +269,8 @@ module nas_lq_search (
       assign store_flag = (|direct) || mark_flag;
       assign new_tag    = entry_fwd_pending[entry] ? merged_tag : hit_tag;
 
-      // The first store flag sets the training tag.
+      // The youngest flagging store sets the training tag, because the
+      // load takes its value from that store once it executes again.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mark_valid_q <= 1'b0;
@@ -291,7 +292,7 @@ module nas_lq_search (
           flag_valid_q <= flag_valid_q || store_flag || coh_flag[entry];
           flag_store_q <= flag_store_q || store_flag;
           flag_coh_q   <= flag_coh_q || coh_flag[entry];
-          if (store_flag && !flag_store_q) begin
+          if (store_flag && (!flag_store_q || tag_older(flag_tag_q, new_tag))) begin
             flag_tag_q <= new_tag;
           end
         end

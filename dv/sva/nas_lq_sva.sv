@@ -63,6 +63,7 @@ module nas_lq_sva (
     entry_store_wait,
     flag_valid,
     flag_store,
+    flag_tag,
     mark_valid,
     search_flag,
     search_mark,
@@ -142,6 +143,7 @@ module nas_lq_sva (
   input  logic [LQ_ENTRIES-1:0]               entry_store_wait;
   input  logic [LQ_ENTRIES-1:0]               flag_valid;
   input  logic [LQ_ENTRIES-1:0]               flag_store;
+  input  logic [LQ_ENTRIES*TAG_W-1:0]         flag_tag;
   input  logic [LQ_ENTRIES-1:0]               mark_valid;
   input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_flag;
   input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_mark;
@@ -158,6 +160,14 @@ module nas_lq_sva (
     logic [ROB_TAG_W-1:0] diff;
     diff = rob_a - rob_b;
     return diff[ROB_TAG_W-1];
+  endfunction
+
+  // store tag a is older than b
+  function automatic logic tag_older(input logic [TAG_W-1:0] tag_a,
+                                     input logic [TAG_W-1:0] tag_b);
+    logic [TAG_W-1:0] diff;
+    diff = tag_a - tag_b;
+    return diff[TAG_W-1];
   endfunction
 
   // a valid flagged load of the thread with this ROB tag that survives this cycle
@@ -351,6 +361,12 @@ module nas_lq_sva (
 
     a_mark_pending :
     assert property (@(posedge clk) disable iff (!rst_n) mark_valid[e] |-> entry_fwd_pending[e]);
+
+    // the training tag only moves to a younger store
+    a_flag_tag_younger :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $past(flag_store[e]) && flag_store[e] |->
+                     !tag_older(flag_tag[e*TAG_W+:TAG_W], $past(flag_tag[e*TAG_W+:TAG_W])));
 
     a_coh_performed :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -966,6 +966,37 @@ module tb_nas_lq;
     check(!lq_train_valid, "training queue empty");
 
     // -------------------------------------------------------------------------
+    // Training from the youngest flagging store
+    // -------------------------------------------------------------------------
+    // A younger store flagging the load again pushes a second training, an
+    // older one does not.
+    pred_train_ready = 1'b0;
+    make_load(50, 0, 200, 110, ADDR_B + 8, 8'hff, 'h1aa);
+    run_load(50, 1'b0, 0, RES_BOUND);
+    rsearch(0, 100, ADDR_B + 8, 8'h01);
+    tick(3);
+    settle();
+    check(ordf_valid[0] && ordf_tag(0) == 200 && lq_train_valid && lq_train_dist == 9,
+          "first flag trains distance 9");
+    rsearch(0, 104, ADDR_B + 8, 8'h02);
+    tick(3);
+    check(dut.u_search.g_entry[50].flag_tag_q == 104 && dut.u_ordf.train_count_q == 2,
+          "younger store takes the training tag and trains again");
+    rsearch(0, 102, ADDR_B + 8, 8'h04);
+    tick(3);
+    check(dut.u_search.g_entry[50].flag_tag_q == 104 && dut.u_ordf.train_count_q == 2,
+          "older store leaves the training tag");
+    pred_train_ready = 1'b1;
+    settle();
+    check(lq_train_valid && lq_train_dist == 9 && lq_train_pred_idx == 'h1aa, "queue head 9");
+    tick();
+    settle();
+    check(lq_train_valid && lq_train_dist == 5 && lq_train_pred_idx == 'h1aa, "then distance 5");
+    flush(0, 200);
+    tick(2);
+    check(!lq_train_valid && lq_train_hold == 2'b00, "queue empty again");
+
+    // -------------------------------------------------------------------------
     // Kill in C1 and in the ready cycle
     // -------------------------------------------------------------------------
     make_load(46, 1, 130, 90, ADDR_A, 8'hff);
