@@ -431,10 +431,10 @@ module nas_ldpipe (
   reg  [SQ_ENTRIES-1:0]                      c2_fp1_q;
   reg                                        c2_walk_q;
   reg  [FILTER_CNT_W-1:0]                    c2_walk_filt_cnt_q;
-  wire                                       c2_walk_go;
-  wire [SQ_ENTRIES-1:0]                      c2_walk_fp;
   reg                                        c2_trap_q;
   reg  [CAUSE_W-1:0]                         c2_cause_q;
+  wire                                       c2_walk_go;
+  wire [SQ_ENTRIES-1:0]                      c2_walk_fp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,11 +534,13 @@ module nas_ldpipe (
   wire [TAG_W-1:0]                           c2_drain_tag;
   wire [TAG_W-1:0]                           c2_wait_tag;
 
-  assign c2_head_tag    = alloc_sq_head_tag[c2_thread_q*TAG_W+:TAG_W];
-  assign c2_search_ptr  = sq_search_ptr[c2_thread_q*TAG_W+:TAG_W];
-  assign c2_stores_left = tag_older(c2_head_tag, c2_store_tail_q);
+  // The filter is read in c1, so the FP1 compare takes the count registered
+  // at the FP compare.
+  assign c2_head_tag     = alloc_sq_head_tag[c2_thread_q*TAG_W+:TAG_W];
+  assign c2_search_ptr   = sq_search_ptr[c2_thread_q*TAG_W+:TAG_W];
+  assign c2_stores_left  = tag_older(c2_head_tag, c2_store_tail_q);
   assign c2_filter_count = c2_walk_q ? c2_walk_filt_cnt_q : sq_filt_cnt_c2;
-  assign c2_filter_hit  = (c2_filter_count != {FILTER_CNT_W{1'b0}});
+  assign c2_filter_hit   = (c2_filter_count != {FILTER_CNT_W{1'b0}});
 
   // Searches run in program order, so while the forwarding store is
   // unsearched every counted store of the thread is older than it and hidden
