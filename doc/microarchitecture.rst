@@ -43,10 +43,11 @@ Unit               Contents
 ``nas_lq``         LQ entries, issue read ports, ordering checker
                    (resolution and pre-commit searches, recheck marks),
                    coherence search, ordering-flush requests, training
-                   requests
+                   requests and the dispatch hold while they train
 ``nas_ldpipe``     Load AG, issue stages c1 to c4, L1 request, FP read and
-                   single compare, merge, alignment, writeback (two
-                   instances, ``PIPE_ID`` 0 and 1)
+                   single compare, FP1 compare of the forwarding walk,
+                   merge, alignment, writeback (two instances,
+                   ``PIPE_ID`` 0 and 1)
 ``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
                    completion, pre-commit search order, commit marking,
                    drain, searched-store filter
@@ -100,13 +101,53 @@ Stage  Work
 c0     ``nas_lsm`` selects the oldest ready load per pipe (``lsm_sel_c0``),
        and the LQ marks it issued and forward-pending at the end of c0
 c1     LQ read through the registered grant (``lsm_grant_c1``), L1 request,
-       filter read, FP registered
+       filter read, FP and FP1 registered
 c2     SQ entry read through the FP, one address comparison, forward
-       outcome to the LQ (``ldp_fwd_*_c2``)
+       outcome to the LQ (``ldp_fwd_*_c2``) unless the load walks
 c3     L1 response, outcome to the LQ (``ldp_res_*_c3``), merge, shift and
        sign extension, registered for writeback
 c4     Writeback port
 =====  ======================================================================
+
+3.5 Forwarding walk
+-------------------
+
+A load with an FP1 walks when its FP store is valid, of its thread,
+completed, and either at another 8-byte word or without a common byte with
+the load. ``nas_lsm`` selected nothing on the pipe in the cycle after the
+load's select, so c1 is empty when the load is in c2, and the c2 registers
+still hold the load one cycle later. The pipe loads the FP1 one-hot into the
+register that drives ``ldp_fp_c2`` and compares the FP1 store with the same
+comparator in that cycle. The pipe does not walk when its c1 holds a load,
+which the skip rules out. No deeper candidate is compared. The following
+table gives the cycles of a walking load selected in cycle t.
+
+=====  ======================================================================
+Cycle  Work
+=====  ======================================================================
+t      Select. The pipe selects nothing in t+1.
+t+1    c1 as for any load, FP and FP1 read from the LQ
+t+2    FP compare. No forward outcome goes to the LQ.
+t+3    FP1 compare on the same SQ read port (``ldp_walk_event``), forward
+       outcome of the FP1 compare and the load's outcome to the LQ, both in
+       this cycle. An L1 hit without an FP1 match is written into c4 as
+       usual.
+t+4    Writeback of the L1 value, cancelled from a register when the FP1
+       compare matched. A forward from FP1 passes c3 a second time, without
+       an outcome to the LQ.
+t+5    Writeback of a forward from FP1
+=====  ======================================================================
+
+An FP1 store that covers the load forwards (``RES_BOUND``). One that writes
+only some of its bytes makes the load wait for its drain
+(``RES_WAIT_STORE``). Otherwise the L1 response decides, as for any load. A
+filter wait set at the FP compare stays unless the load forwards from FP1
+under the exemption of Section 6. The filter count is read in c1, so the FP1
+compare uses the count registered at the FP compare. The write into c4 in
+t+3 follows the registered outcome of the FP compare only, which keeps the
+FP1 compare off the writeback enable. Each pipe makes at most one SQ address
+comparison per cycle, and ``ldp_sq_cmp_event`` counts the FP1 compare as
+well.
 
 4. Interfaces between units
 ===========================
@@ -146,8 +187,11 @@ Signal                        Meaning
 Ready is a flop per thread. It is high only when the thread can take two more
 loads and two more stores within its share (Section 5), so any two ops
 accepted in one cycle fit. It is low in the cycle after a flush of the
-thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
-thread is low. LR, SC, AMO and FENCE take no LQ or SQ entry in this release.
+thread, while ``pred_hold_req`` is high, in the cycle after one in which
+``pred_train_pending`` of the thread is high, and while ``amo_disp_ready`` of
+the thread is low. The top drives ``pred_train_pending`` from
+``lq_train_hold``. LR, SC, AMO and FENCE take no LQ or SQ entry in this
+release.
 
 Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
 oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
@@ -240,16 +284,19 @@ Signal                        Meaning
                               (or trap) is present, and it is not issued,
                               bound or waiting
 ``lq_rd_*_c1[p]``             Fields of the entry granted to pipe ``p``, read
-                              through ``lsm_grant_c1[p]``. ``lq_rd_valid_c1``
-                              is low when the entry was killed.
+                              through ``lsm_grant_c1[p]``, FP and FP1
+                              included. ``lq_rd_valid_c1`` is low when the
+                              entry was killed.
 ``lq_psearch_done``           The pre-commit search of store
                               ``lq_psearch_done_tag`` of thread
                               ``lq_psearch_done_thread`` has reported, recheck
                               marks included: any violation it found is
                               already on ``ordf_valid``
 ``lq_train_*``                Training request (thread, predictor index,
-                              distance below 36), held until
-                              ``pred_train_ready`` or withdrawn by a flush
+                              distance), the head of a four-entry queue, held
+                              until ``pred_train_ready``
+``lq_train_hold[t]``          ``pred_train_pending[t]`` is high, or a training
+                              request of thread ``t`` waits in the queue
 ============================  ===============================================
 
 4.5 nas_ldpipe
@@ -263,12 +310,21 @@ Signal                        Meaning
                               still allocated to the operand's thread and ROB
                               tag.
 ``ldp_filt_*_c1``             Filter read (thread, 8-byte word address)
-``ldp_fp_c2``                 One-hot FP of the load in c2 (zero when none)
-``ldp_fwd_*_c2``              Forward outcome of LQ entry ``ldp_fwd_idx_c2``:
+``ldp_fp_c2``                 One-hot FP of the load in c2, or its FP1 in the
+                              cycle after a walking load's FP compare (zero
+                              when none)
+``ldp_fwd_*_c2``              Forward outcome of LQ entry ``ldp_fwd_idx_c2``
+                              from the compare that decides: the FP compare,
+                              or the FP1 compare of a walking load.
                               ``ldp_fwd_hit_c2`` when it forwards in full from
-                              the store with tag ``ldp_fwd_tag_c2``
-``ldp_res_*_c3``              Outcome of LQ entry ``ldp_res_idx_c3``, one of
-                              ``RES_BOUND`` (value fixed, written back in c4),
+                              the store with tag ``ldp_fwd_tag_c2``, or when
+                              it waits for a partly overlapping store, with
+                              the tag of the store just before its store tail
+``ldp_res_*_c3``              Outcome of LQ entry ``ldp_res_idx_c3``, for a
+                              walking load with the FP1 compare of the same
+                              cycle, one of
+                              ``RES_BOUND`` (value fixed, written back in c4,
+                              or in the next cycle after a forward from FP1),
                               ``RES_TRAP``, ``RES_MISS`` (waits for the fill
                               of ``ldp_res_mshr_c3``), ``RES_REPLAY`` (retries
                               after ``REPLAY_DELAY`` cycles),
@@ -276,7 +332,9 @@ Signal                        Meaning
                               until ``alloc_sq_head_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
-``ldp_fwd_event``             One load forwarded this cycle
+``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
+                              outcome)
+``ldp_walk_event``            The comparison of this cycle is an FP1 compare
 ============================  ===============================================
 
 4.6 nas_sq
@@ -342,12 +400,28 @@ order per thread, at most ``SEARCH_AHEAD`` stores ahead of the oldest
 uncommitted store). A load is flagged by a search when it is valid, of the
 same thread, younger than the store, issued, overlaps the store's bytes in
 the same 8-byte word, and its saved forwarding-store tag is invalid or older
-than the store's tag. A search that hits a load between c0 and the end of c2
-leaves a recheck mark holding the youngest such store tag, and the mark turns
-into a flag at c2 unless the load forwarded from that store or a younger one.
+than the store's tag. A search that hits a load from c0 up to its deciding
+compare leaves a recheck mark holding the youngest such store tag. The
+deciding compare is the FP compare in c2, or the FP1 compare one cycle later
+for a walking load. The mark turns into a flag at that compare unless the
+load forwarded from that store or a younger one, so a forward from FP1
+covers the mark of FP1's own search. A load that waits for a partly
+overlapping store reports a forward from the store just before its store
+tail, so no mark or search flags an issue that fixes no value. A load that
+waits for the filter is still flagged, because that flag is often the only
+training of a load without a prediction.
+
 The oldest flagged load of each thread is offered as an ordering-flush
-request, and the predictor is trained with the distance from the load's
-store tail to the store.
+request in the cycle after it is picked, whatever the trainer is doing. The
+predictor is trained with the distance from the load's store tail to the
+youngest store that flagged it (``store tail - 1 - tag``). The training
+request is pushed into the LQ's training queue in the cycle the load is
+picked, so with an empty queue it is on ``lq_train_*`` in the cycle its
+ordering-flush request is raised. A younger store flagging the requested
+load pushes a second request, and a load killed in its pick cycle pushes
+none. While a request of a thread waits in the queue or is with the
+predictor, ``lq_train_hold`` keeps the thread's dispatch ready low, so the
+re-executed load sees its own training. A push into a full queue is dropped.
 
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
@@ -357,7 +431,8 @@ while older stores of its thread are still in the SQ waits until
 ``alloc_sq_head_tag`` reaches the smaller of its store tail and the search
 pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
-searched.
+searched. The same exemption applies to a forward from FP1, with FP1's
+searched state.
 
 6.1 Search timing
 -----------------
@@ -366,10 +441,12 @@ A search in cycle S compares thread, word address, byte overlap and age and
 registers the hits. In S+1 the hits are qualified by the entry's issued,
 forward-pending and forwarding-tag state as it is in S+1, so a load selected
 in S receives a recheck mark. A direct flag is visible on ``ordf_valid`` in
-S+3, a flag through a recheck mark in S+4, and ``lq_psearch_done`` is raised
-in S+4 for every pre-commit search. The coherence search registers the
-invalidation or drain, compares in the next cycle, and its request is visible
-three cycles after the event.
+S+3. A flag through a recheck mark is visible in S+4, or in S+5 on a walking
+load selected in S, whose deciding compare is in S+3. ``lq_psearch_done`` is
+raised in S+5 (``PSEARCH_DONE_LAT``) for every pre-commit search, so every
+violation that the search finds is requested no later than its report. The
+coherence search registers the invalidation or drain, compares in the next
+cycle, and its request is visible three cycles after the event.
 
 7. Predictor details
 ====================
