@@ -439,7 +439,11 @@ issue. A load that hits in the L1, or takes all its bytes from its predicted
 store, writes back three cycles after its L1 request, which is four cycles
 after its select. A load whose bytes are only partly written by the older
 store it reads waits until that store has drained and then executes again.
-A load that misses waits for its fill.
+A load that misses waits for its fill. A load may also find that older
+stores of its thread which have finished their ordering check, but have not
+drained, may write its word (the block keeps a hashed count of them). It then
+writes nothing back, waits until those stores have drained, and executes
+again. The forwarding rules below do not hold across such a wait.
 
 A load may have a second predicted store, the next younger one that its
 prediction names. Such a load takes two comparison slots of its pipe, so the
