@@ -21,29 +21,36 @@ The following table holds the findings of the first review.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-R1    A store with data before its address        Target miss   A search that hits a load in c0 to    ``data_before_addr``,
-      completes when its address is written. The                c2 leaves a recheck mark with the     ``search_after_select``, and the
-      waiting load issues at once, and the                      store tag, resolved at c2 against     ``replay_late_data`` kernel (below the
-      resolution search sees it issued before                   the forwarding outcome.               97 % target, a known issue).
-      its forwarding tag is saved (c2), so it is
-      flushed although it forwards correctly.
-R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  ``coherence_other_drain``,
-      younger load of the same address, the       corruption    coherence search for the other        ``rand_coherence``.
-      younger reads 0. Thread A's store of 1                    thread's loads, beside L1
-      drains without an invalidation, then the                  invalidations.
-      older load reads 1.
-R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    ``rand_coherence`` (random). No
-      counted as performed when selected, an      corruption    at c3. The older side of the          directed invalidation test with the
-      invalidation then spares the younger, and                 coherence rule and FENCE release use  older load replayed yet, and FENCE is
-      the older replays and reads the new value.                bound.                                not built.
+R1    A store with data before its address        Target miss   A search that hits a load in c0 to    ``warm_data_first`` (a warm load whose
+      completes when its address is written. The                c2 leaves a recheck mark with the     store has its data 1 to 8 cycles before
+      waiting load issues at once, and the                      store tag, resolved at c2 against     its address forwards with no ordering
+      resolution search sees it issued before                   the forwarding outcome.               flush), ``data_before_addr``,
+      its forwarding tag is saved (c2), so it is                                                      ``search_after_select`` and the
+      flushed although it forwards correctly.                                                         ``replay_late_data`` kernel.
+R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  ``two_thread_same_word`` (the other
+      younger load of the same address, the       corruption    coherence search for the other        thread's drain in each cycle after the
+      younger reads 0. Thread A's store of 1                    thread's loads, beside L1             younger load's request, ``CNT_COH_REPLAY``
+      drains without an invalidation, then the                  invalidations.                        at least the re-executions needed),
+      older load reads 1.                                                                             ``coherence_other_drain`` and
+                                                                                                      ``rand_coherence``, under the reference
+                                                                                                      model's coherence-order check.
+R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    ``inval_older_replay`` (older load
+      counted as performed when selected, an      corruption    at c3. The older side of the          answered replay or miss, invalidation with
+      invalidation then spares the younger, and                 coherence rule and FENCE release use  a write of the other core from four cycles
+      the older replays and reads the new value.                bound.                                before to five after its request) and
+                                                                                                      ``rand_coherence``. FENCE is not built, so
+                                                                                                      the FENCE R,R litmus test does not exist
+                                                                                                      yet.
 R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         No test yet (atomics not built).
       is cleared before the ack, and the SC       corruption    reservation is valid and succeeds
       reports failure although memory changed.                  exactly when acked. Later clears do
                                                                 not affect it.
-R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    Unit test ``tb_nas_pred`` (training
-      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  after a bump starts from zero, other
-      merges its bits.                                          starts from a zero vector.            thread's entry not overwritten). No
-                                                                                                      top-level test yet.
+R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    ``train_after_epoch`` (a pair of load PCs
+      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  of the two threads at one index, found
+      merges its bits.                                          starts from a zero vector.            through ``CNT_TRAIN_DROP``; after the
+                                                                                                      other thread's training and a clear,
+                                                                                                      thread 1 waits only for its own store) and
+                                                                                                      the unit test ``tb_nas_pred``.
 R6    Store data of a flushed op arrives after    Data between  Operand and data ports carry thread   ``flush_operands``.
       its SQ entry was given to the other         threads       and ROB tag, and a transfer that
       thread, and is forwarded to that thread.                  does not match the entry is dropped.
@@ -87,4 +94,37 @@ S4    A reservation misses the other thread's     Data          The reservation 
 S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   Not built yet. Test plan: LR, SC, load
       fails, returning a value never written.     corruption    that reads one through its FP waits   of the same word with an intervening
                                                                 until the SC has drained or failed.   write by the second core.
+====  ==========================================  ============  ====================================  ==========================================
+
+4. Change review
+================
+
+The plan was changed for the dispatch room, the forwarding walk, the search
+window and the training order, and the change was reviewed in the same way by
+a reviewer who had no part in it. The following table holds the findings on
+the forwarding walk and the training order.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+W2    The FP store is at another word and the     Target miss   D2 forms a second one-hot candidate   ``fp1_forward`` (write-back five cycles
+      load walks by issuing again. It forwards    (6 cycles)    (FP1). A load with FP1 takes two      after select, no select in the next cycle,
+      at t+7 at best, past the six-cycle bound,                 compare slots, compares FP1 in the    one comparison per pipe and cycle, hits at
+      and timing it from the issue that binds                   cycle after FP and forwards from it   four), ``fp1_partial`` and the latency
+      would hide the miss.                                      five cycles after select.             check of every run.
+                                                                Load-to-use counts from the first
+                                                                select.
+W3    The FP1 store completes as the load is      Target miss   Marks are judged at the compare that  ``fp1_search_window`` (FP1's address, and
+      selected with FP at another word. Its       (97 %)        decides, so a forward from FP1        its report, in each cycle around the
+      search leaves a recheck mark, the FP                      covers the mark of FP1's own search.  select), ``walk_clear_flush`` and the
+      compare misses and the mark becomes a                                                           aliasing kernels.
+      flag, so the load is flushed although FP1
+      forwards, in every iteration.
+W4    The ordering-flush request is raised only   Data          The request is raised as soon as the  ``violations_both_threads`` (both threads
+      after the training write. The other         corruption    load is flagged. The flushed          in adjacent cycles with commit pressure)
+      thread's training holds the trainer, the                  thread's dispatch room stays at none  and the dropped training at the other
+      store is reported and the ROB commits it                  until its training write is done or   thread's index in ``train_after_epoch``.
+      with the flagged load. With the index held                dropped.
+      by the other thread no write happens and
+      no request is raised.
 ====  ==========================================  ============  ====================================  ==========================================

@@ -445,7 +445,7 @@ drained, may write its word (the block keeps a hashed count of them). It then
 writes nothing back, waits until those stores have drained, and executes
 again. The forwarding rules below do not hold across such a wait.
 
-A load may have a second predicted store, the next younger one that its
+A load may have a second predicted store, the next older one that its
 prediction names. Such a load takes two comparison slots of its pipe, so the
 pipe selects no load in the cycle after its select. When the first predicted
 store is completed and writes none of the load's bytes, the second is
