@@ -4,6 +4,7 @@
 
   typedef class nas_directed;
   typedef class nas_threads;
+  typedef class nas_walk;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -26,6 +27,8 @@
     string             test;
     bit                directed;
     bit                threads_test;
+    nas_walk           walk;
+    bit                walk_test;
     int                seed;
     bit                finished;
 
@@ -73,9 +76,11 @@
       l1    = new(v, knobs, stats);
       rf    = new(l1, stats);
       rob   = new(v, knobs, stats, l1, rf);
+      rf.rob = rob;
       regs  = new(v, knobs, stats);
       dir   = new(this);
       thr   = new(this);
+      walk  = new(this);
     endfunction
 
     // =========================================================================
@@ -281,6 +286,7 @@
 
       l1.sample_loads();
       rob.sample_writeback();
+      rf.observe(vif.obs_sel, vif.obs_sq_cmp);
       rob.sample_completion();
       rob.sample_ordf();
       rob.check_reported_store();
@@ -555,6 +561,9 @@
           end else if (thr.handles(test)) begin
             threads_test = 1'b1;
             thr.setup(test);
+          end else if (walk.handles(test)) begin
+            walk_test = 1'b1;
+            walk.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -616,6 +625,7 @@
         default: begin
           if (directed) dir.build();
           else if (threads_test) thr.build();
+          else if (walk_test) walk.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -771,6 +781,7 @@
     function void script_early();
       if (directed) dir.early();
       if (threads_test) thr.early();
+      if (walk_test) walk.early();
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
           rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
@@ -783,6 +794,7 @@
       run_checks();
       if (directed) dir.sample();
       if (threads_test) thr.sample();
+      if (walk_test) walk.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -925,6 +937,7 @@
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
       if (directed && !dir.finished) return 1'b0;
       if (threads_test && !thr.finished) return 1'b0;
+      if (walk_test && !walk.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1110,6 +1123,7 @@
       end
       if (directed) dir.requirements();
       if (threads_test) thr.requirements();
+      if (walk_test) walk.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

@@ -50,7 +50,7 @@ module nas_lq_search (
 
   // port 0 resolution, port 1 pre-commit
   localparam integer SEARCH_PORTS = 2;
-  localparam integer DONE_LATENCY = 4;
+  localparam integer DONE_LATENCY = PSEARCH_DONE_LAT;
 
   // ===========================================================================
   // Ports
@@ -70,7 +70,7 @@ module nas_lq_search (
   input  wire [WORD_ADDR_W-1:0]              sq_psearch_addr;
   input  wire [MASK_W-1:0]                   sq_psearch_mask;
 
-  // forward outcome in C2
+  // forward outcome of the deciding compare
   input  wire [LD_PIPES-1:0]                 ldp_fwd_hit_c2;
   input  wire [LD_PIPES*TAG_W-1:0]           ldp_fwd_tag_c2;
 
@@ -269,7 +269,8 @@ module nas_lq_search (
       assign store_flag = (|direct) || mark_flag;
       assign new_tag    = entry_fwd_pending[entry] ? merged_tag : hit_tag;
 
-      // The first store flag sets the training tag.
+      // The youngest flagging store sets the training tag, because the
+      // load takes its value from that store once it executes again.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mark_valid_q <= 1'b0;
@@ -291,7 +292,7 @@ module nas_lq_search (
           flag_valid_q <= flag_valid_q || store_flag || coh_flag[entry];
           flag_store_q <= flag_store_q || store_flag;
           flag_coh_q   <= flag_coh_q || coh_flag[entry];
-          if (store_flag && !flag_store_q) begin
+          if (store_flag && (!flag_store_q || tag_older(flag_tag_q, new_tag))) begin
             flag_tag_q <= new_tag;
           end
         end
@@ -312,9 +313,10 @@ module nas_lq_search (
   // ===========================================================================
   // Pre-commit search report
   // ===========================================================================
-  // A search in cycle S sets flags at the end of S+1, a mark on a load in C1
-  // becomes a flag at the end of S+2, and the request register holds it in
-  // S+4, so the report is made in S+4.
+  // A search in cycle S sets flags at the end of S+1. A mark on a load
+  // selected in S is judged at its deciding compare, c2 or the FP1 compare of
+  // a walk in S+3, so it becomes a flag at the end of S+3 and the request
+  // register holds it in S+5. The report is made in S+5.
   reg  [DONE_LATENCY-1:0]                    done_valid_q;
   reg  [DONE_LATENCY*TID_W-1:0]              done_thread_q;
   reg  [DONE_LATENCY*TAG_W-1:0]              done_tag_q;

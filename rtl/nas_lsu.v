@@ -257,6 +257,8 @@ module nas_lsu (
   wire [DISP_SLOTS*LQ_IDX_W-1:0]        pred_row_lq_idx_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_row_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp_d2;
+  wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp1_d2;
+  wire [DISP_SLOTS-1:0]                 pred_walk_d2;
   wire                                  pred_hold_req;
   wire [NAS_THREADS-1:0]                pred_train_pending;
   wire                                  pred_train_ready;
@@ -288,6 +290,7 @@ module nas_lsu (
   wire [LD_PIPES-1:0]                   lq_rd_signed_c1;
   wire [LD_PIPES*TAG_W-1:0]             lq_rd_store_tail_c1;
   wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp_c1;
+  wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp1_c1;
   wire [LD_PIPES-1:0]                   lq_rd_trap_c1;
   wire [LD_PIPES*CAUSE_W-1:0]           lq_rd_cause_c1;
   wire                                  lq_psearch_done;
@@ -297,6 +300,7 @@ module nas_lsu (
   wire [TID_W-1:0]                      lq_train_thread;
   wire [PRED_IDX_W-1:0]                 lq_train_pred_idx;
   wire [DIST_W-1:0]                     lq_train_dist;
+  wire [NAS_THREADS-1:0]                lq_train_hold;
   wire [NAS_THREADS-1:0]                lq_ordf_event;
   wire                                  lq_coh_replay_event;
 
@@ -322,6 +326,7 @@ module nas_lsu (
   wire [LD_PIPES*TAG_W-1:0]             ldp_res_wait_tag_c3;
   wire [LD_PIPES-1:0]                   ldp_sq_cmp_event;
   wire [LD_PIPES-1:0]                   ldp_fwd_event;
+  wire [LD_PIPES-1:0]                   ldp_walk_event;
 
   // store queue
   wire [SQ_ENTRIES-1:0]                 sq_valid;
@@ -382,10 +387,6 @@ module nas_lsu (
   // ===========================================================================
   // Allocation
   // ===========================================================================
-  // The predictor drives the training hold per thread. It has no source in
-  // this build, so the hold is tied off.
-  assign pred_train_pending = {NAS_THREADS{1'b0}};
-
   nas_alloc u_alloc (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
@@ -412,7 +413,7 @@ module nas_lsu (
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
-      .pred_train_pending    (pred_train_pending),
+      .pred_train_pending    (lq_train_hold),
       .sq_flush_busy         (sq_flush_busy),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
@@ -463,8 +464,11 @@ module nas_lsu (
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .pred_hold_req         (pred_hold_req),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .pred_train_event      (pred_train_event),
       .pred_train_drop_event (pred_train_drop_event),
       .pred_epoch_count      (pred_epoch_count)
@@ -507,6 +511,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .sq_valid              (sq_valid),
       .sq_completed          (sq_completed),
       .lsm_sel_c0            (lsm_sel_c0),
@@ -541,6 +546,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
       .lsm_sel_c0            (lsm_sel_c0),
       .lsm_sel_valid_c0      (lsm_sel_valid_c0),
       .lsm_grant_c1          (lsm_grant_c1),
@@ -580,6 +586,7 @@ module nas_lsu (
       .sq_psearch_addr       (sq_psearch_addr),
       .sq_psearch_mask       (sq_psearch_mask),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .ordf_ready            (ordf_ready),
       .lq_valid              (lq_valid),
       .lq_thread             (lq_thread),
@@ -597,6 +604,7 @@ module nas_lsu (
       .lq_rd_signed_c1       (lq_rd_signed_c1),
       .lq_rd_store_tail_c1   (lq_rd_store_tail_c1),
       .lq_rd_fp_c1           (lq_rd_fp_c1),
+      .lq_rd_fp1_c1          (lq_rd_fp1_c1),
       .lq_rd_trap_c1         (lq_rd_trap_c1),
       .lq_rd_cause_c1        (lq_rd_cause_c1),
       .lq_psearch_done       (lq_psearch_done),
@@ -606,6 +614,7 @@ module nas_lsu (
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
       .lq_train_dist         (lq_train_dist),
+      .lq_train_hold         (lq_train_hold),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),
@@ -647,6 +656,7 @@ module nas_lsu (
           .lq_rd_signed_c1       (lq_rd_signed_c1[pipe]),
           .lq_rd_store_tail_c1   (lq_rd_store_tail_c1[pipe*TAG_W+:TAG_W]),
           .lq_rd_fp_c1           (lq_rd_fp_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
+          .lq_rd_fp1_c1          (lq_rd_fp1_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
           .lq_rd_trap_c1         (lq_rd_trap_c1[pipe]),
           .lq_rd_cause_c1        (lq_rd_cause_c1[pipe*CAUSE_W+:CAUSE_W]),
           .sq_fp_valid_c2        (sq_fp_valid_c2[pipe]),
@@ -693,7 +703,8 @@ module nas_lsu (
           .wb_trap               (wb_trap[pipe]),
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
-          .ldp_fwd_event         (ldp_fwd_event[pipe])
+          .ldp_fwd_event         (ldp_fwd_event[pipe]),
+          .ldp_walk_event        (ldp_walk_event[pipe])
       );
     end
   endgenerate
@@ -840,5 +851,14 @@ module nas_lsu (
       .cmpl_data             (cmpl_data),
       .amo_disp_ready        (amo_disp_ready)
   );
+
+  // ===========================================================================
+  // Nets without a load in the design
+  // ===========================================================================
+  // The walk event is an observation point that tests read by hierarchical
+  // reference.
+  wire unused_nets;
+
+  assign unused_nets = ^{ldp_walk_event};
 
 endmodule

@@ -82,6 +82,7 @@ localparam REG_DATA_W       = 64;
 // Ordering checker and filter
 // -----------------------------------------------------------------------------
 localparam SEARCH_AHEAD     = 12;
+localparam PSEARCH_DONE_LAT = 5;
 localparam FILTER_BUCKETS   = 128;
 localparam FILTER_IDX_W     = 7;
 localparam FILTER_CNT_W     = 6;

@@ -32,6 +32,7 @@ module tb_nas_lq;
   logic [DISP_SLOTS-1:0]               pred_row_wr_d2;
   logic [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
   logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
   logic [LD_PIPES-1:0]                 lsm_sel_valid_c0;
   logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
@@ -71,6 +72,7 @@ module tb_nas_lq;
   logic [WORD_ADDR_W-1:0]              sq_psearch_addr;
   logic [MASK_W-1:0]                   sq_psearch_mask;
   logic                                pred_train_ready;
+  logic [NAS_THREADS-1:0]              pred_train_pending;
   logic [NAS_THREADS-1:0]              ordf_ready;
 
   wire  [LQ_ENTRIES-1:0]               lq_valid;
@@ -89,6 +91,7 @@ module tb_nas_lq;
   wire  [LD_PIPES-1:0]                 lq_rd_signed_c1;
   wire  [LD_PIPES*TAG_W-1:0]           lq_rd_store_tail_c1;
   wire  [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  wire  [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   wire  [LD_PIPES-1:0]                 lq_rd_trap_c1;
   wire  [LD_PIPES*CAUSE_W-1:0]         lq_rd_cause_c1;
   wire                                 lq_psearch_done;
@@ -98,6 +101,7 @@ module tb_nas_lq;
   wire  [TID_W-1:0]                    lq_train_thread;
   wire  [PRED_IDX_W-1:0]               lq_train_pred_idx;
   wire  [DIST_W-1:0]                   lq_train_dist;
+  wire  [NAS_THREADS-1:0]              lq_train_hold;
   wire  [NAS_THREADS-1:0]              ordf_valid;
   wire  [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
   wire  [NAS_THREADS-1:0]              lq_ordf_event;
@@ -187,6 +191,7 @@ module tb_nas_lq;
     pred_row_wr_d2      = '0;
     pred_row_lq_idx_d2  = '0;
     pred_fp_d2          = '0;
+    pred_fp1_d2         = '0;
     lsm_sel_c0          = '0;
     lsm_sel_valid_c0    = '0;
     ldp_ag_wr_a2        = '0;
@@ -254,11 +259,13 @@ module tb_nas_lq;
     seq_next++;
   endtask
 
-  task automatic row(input int slot, input int entry, input int fp_bit);
+  task automatic row(input int slot, input int entry, input int fp_bit, input int fp1_bit = -1);
     pred_row_wr_d2[slot]                             = 1'b1;
     pred_row_lq_idx_d2[slot*LQ_IDX_W+:LQ_IDX_W]      = LQ_IDX_W'(entry);
     pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES]          = '0;
+    pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES]         = '0;
     if (fp_bit >= 0) pred_fp_d2[slot*SQ_ENTRIES+fp_bit] = 1'b1;
+    if (fp1_bit >= 0) pred_fp1_d2[slot*SQ_ENTRIES+fp1_bit] = 1'b1;
   endtask
 
   task automatic ag(input int pipe, input int entry, input logic [PA_W-1:0] addr,
@@ -382,6 +389,7 @@ module tb_nas_lq;
     rst_n             = 1'b0;
     alloc_sq_head_tag = '0;
     pred_train_ready  = 1'b1;
+    pred_train_pending = '0;
     ordf_ready        = '0;
     idle_inputs();
     repeat (3) @(posedge clk);
@@ -407,7 +415,7 @@ module tb_nas_lq;
     check(lq_size[3*SIZE_W+:SIZE_W] == SIZE_WORD && lq_thread[2] == 1'b0, "size and thread");
     check(!lq_issue_ok[2] && !lq_issue_ok[3], "not ready before row and address");
 
-    row(0, 2, 7);
+    row(0, 2, 7, 30);
     row(1, 3, -1);
     tick();
     check(!lq_issue_ok[2], "not ready without address");
@@ -430,6 +438,7 @@ module tb_nas_lq;
           "C1 address and mask");
     check(lq_rd_fp_c1[0+:SQ_ENTRIES] == (48'h1 << 7) && lq_rd_store_tail_c1[0+:TAG_W] == 10,
           "C1 FP and store tail");
+    check(lq_rd_fp1_c1[0+:SQ_ENTRIES] == (48'h1 << 30), "C1 FP1 beside the FP");
     check(lq_rd_rob_tag_c1[0+:ROB_TAG_W] == 10 && lq_rd_size_c1[0+:SIZE_W] == SIZE_DOUBLE &&
           !lq_rd_trap_c1[0] && !lq_rd_signed_c1[0], "C1 ROB tag, size, trap");
     tick();
@@ -445,7 +454,8 @@ module tb_nas_lq;
     tick();
     settle();
     check(lq_rd_valid_c1[1] && lq_rd_idx_c1[LQ_IDX_W+:LQ_IDX_W] == 3 &&
-          lq_rd_signed_c1[1] && lq_rd_fp_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0, "C1 read on pipe 1");
+          lq_rd_signed_c1[1] && lq_rd_fp_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0 &&
+          lq_rd_fp1_c1[SQ_ENTRIES+:SQ_ENTRIES] == '0, "C1 read on pipe 1");
     tick();
     fwd(3, 1'b0, 0);
     tick();
@@ -470,8 +480,11 @@ module tb_nas_lq;
     check(!lq_psearch_done, "no report before the fixed latency");
     tick();
     settle();
+    check(!lq_psearch_done, "no report four cycles after the search");
+    tick();
+    settle();
     check(lq_psearch_done && lq_psearch_done_tag == 9 && lq_psearch_done_thread == 1,
-          "pre-commit report four cycles after the search");
+          "pre-commit report five cycles after the search");
     tick();
     settle();
     check(lq_psearch_done && lq_psearch_done_tag == 8 && lq_psearch_done_thread == 0,
@@ -496,15 +509,25 @@ module tb_nas_lq;
     tick();
     settle();
     check(ordf_valid[0] && ordf_tag(0) == 11, "request for entry 3 three cycles after search");
+    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h2aa &&
+          lq_train_dist == 3 && lq_train_hold == 2'b01,
+          "training of entry 3 presented and dispatch held as its request is raised");
 
+    // the training of entry 2 waits in the queue and holds dispatch
+    tick();
+    pred_train_ready = 1'b0;
     psearch(0, 9, ADDR_A, 8'h80);
-    tick(4);
+    tick(3);
+    settle();
+    check(ordf_valid[0] && ordf_tag(0) == 10, "request moved to the older entry 2");
+    check(lq_train_valid && lq_train_pred_idx == 'h155 && lq_train_dist == 0 &&
+          lq_train_hold == 2'b01, "training of entry 2 presented as its request is raised");
+    tick(PSEARCH_DONE_LAT - 3);
     settle();
     check(lq_psearch_done && lq_psearch_done_tag == 9, "report of the flagging search");
-    check(ordf_valid[0] && ordf_tag(0) == 10, "request moved to the older entry 2");
+    check(ordf_valid[0] && ordf_tag(0) == 10, "request still names entry 2");
     check(!ordf_valid[1], "no request for thread 1");
 
-    pred_train_ready = 1'b0;
     ordf_ready[0]    = 1'b1;
     settle();
     check(lq_ordf_event[0], "transfer event");
@@ -518,7 +541,11 @@ module tb_nas_lq;
     check(lq_train_valid && lq_train_pred_idx == 'h155, "training request held");
     pred_train_ready = 1'b1;
     tick();
-    check(!lq_train_valid, "training request taken");
+    check(!lq_train_valid && lq_train_hold == 2'b00, "training request taken");
+    pred_train_pending = 2'b01;
+    settle();
+    check(lq_train_hold == 2'b01, "hold follows the predictor while it trains");
+    pred_train_pending = 2'b00;
     expect_no_request(0, 3, "no request before the answering flush");
 
     // flush from entry 2: both loads go, nothing is requested
@@ -589,6 +616,61 @@ module tb_nas_lq;
     check(!lq_valid[4], "commit frees entry 4");
 
     // -------------------------------------------------------------------------
+    // Forwarding walk: marks judged at the FP1 compare
+    // -------------------------------------------------------------------------
+    // A walking load reports nothing in c2 and its forward outcome with its
+    // result in c3. The search of its FP1 store (tag 90) in any cycle from c0
+    // to the FP1 compare is covered by the forward from that store.
+    for (int k = 0; k < 4; k++) begin
+      make_load(50 + 2 * k, 1, 140 + k, 100, ADDR_C, 8'h0f, 'h050 + k);
+      sel(50 + 2 * k);
+      for (int c = 0; c < 4; c++) begin
+        if (c == k) rsearch(1, 90, ADDR_C, 8'h01);
+        if (c == 3) begin
+          fwd(50 + 2 * k, 1'b1, 90);
+          res(50 + 2 * k, RES_BOUND);
+        end
+        tick();
+      end
+      tick(3);
+      check(dut.entry_bound[50+2*k] && dut.entry_fwd_valid[50+2*k] && !dut.flag_valid[50+2*k],
+            $sformatf("search in c%0d covered by the forward from FP1", k));
+    end
+
+    // a younger store searched in c1 flags it
+    make_load(58, 1, 150, 100, ADDR_C + 8, 8'h0f, 'h058);
+    sel(58);
+    tick();
+    rsearch(1, 95, ADDR_C + 8, 8'h01);
+    tick(2);
+    fwd(58, 1'b1, 90);
+    res(58, RES_BOUND);
+    tick(3);
+    settle();
+    check(dut.flag_store[58] && dut.u_search.g_entry[58].flag_tag_q == 95 &&
+          ordf_valid[1] && ordf_tag(1) == 150, "younger store flags the FP1 forward");
+    flush(1, 150);
+    tick();
+
+    // A mark left in c0 becomes a flag at the FP1 compare in S+3, and the
+    // request is raised with the pre-commit report in S+5.
+    make_load(60, 1, 160, 100, ADDR_C + 16, 8'h0f, 'h060);
+    sel(60);
+    psearch(1, 96, ADDR_C + 16, 8'h01);
+    tick(3);
+    fwd(60, 1'b0, 0);
+    res(60, RES_BOUND);
+    tick();
+    settle();
+    check(!ordf_valid[1] && !lq_psearch_done, "no request or report in S+4");
+    tick();
+    settle();
+    check(ordf_valid[1] && ordf_tag(1) == 160 && lq_psearch_done && lq_psearch_done_tag == 96,
+          "request and report of a walking load's mark in S+5");
+    flush(1, 140);
+    tick();
+
+    // -------------------------------------------------------------------------
     // Waits and wake-ups
     // -------------------------------------------------------------------------
     make_load(10, 0, 40, 30, ADDR_D, 8'hff, 'h044);
@@ -635,14 +717,14 @@ module tb_nas_lq;
     tick(3);
     settle();
     check(ordf_valid[0] && ordf_tag(0) == 40, "store 28 flags the load with no saved tag");
+    distance = 30 - 1 - 28;
+    check(lq_train_valid && lq_train_dist == DIST_W'(distance) && lq_train_pred_idx == 'h044,
+          "training distance 1");
     ordf_ready[0] = 1'b1;
     tick();
     ordf_ready = '0;
     settle();
     check(!ordf_valid[0], "quiet after transfer");
-    distance = 30 - 1 - 28;
-    check(lq_train_valid && lq_train_dist == DIST_W'(distance) && lq_train_pred_idx == 'h044,
-          "training distance 1");
     tick();
     flush(0, 40);
     tick();
@@ -859,6 +941,9 @@ module tb_nas_lq;
     settle();
     check(ordf_valid == 2'b11 && ordf_tag(0) == 121 && ordf_tag(1) == 121,
           "requests of both threads");
+    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h3 && lq_train_dist == 9,
+          "thread 0 training first");
+    check(lq_train_hold == 2'b11, "both threads held as their requests are raised");
     check(dut.flag_store[44] && dut.flag_store[45] && dut.flag_coh[44] && dut.flag_coh[45],
           "store and coherence flags on both loads");
     ordf_ready = 2'b11;
@@ -868,18 +953,48 @@ module tb_nas_lq;
     ordf_ready = '0;
     settle();
     check(lq_coh_replay_event, "second coherence event one cycle later");
-    check(lq_train_valid && lq_train_thread == 0 && lq_train_pred_idx == 'h3 && lq_train_dist == 9,
-          "thread 0 training first");
+    check(lq_train_valid && lq_train_thread == 1 && lq_train_pred_idx == 'h4 && lq_train_dist == 8,
+          "thread 1 training second");
+    check(lq_train_hold == 2'b10, "thread 0 released after its training is taken");
     tick();
     settle();
     check(!lq_coh_replay_event, "backlog empty");
-    check(lq_train_valid && lq_train_thread == 1 && lq_train_pred_idx == 'h4 && lq_train_dist == 8,
-          "thread 1 training second");
     flush(0, 120);
     tick();
     flush(1, 120);
     tick();
     check(!lq_train_valid, "training queue empty");
+
+    // -------------------------------------------------------------------------
+    // Training from the youngest flagging store
+    // -------------------------------------------------------------------------
+    // A younger store flagging the load again pushes a second training, an
+    // older one does not.
+    pred_train_ready = 1'b0;
+    make_load(50, 0, 200, 110, ADDR_B + 8, 8'hff, 'h1aa);
+    run_load(50, 1'b0, 0, RES_BOUND);
+    rsearch(0, 100, ADDR_B + 8, 8'h01);
+    tick(3);
+    settle();
+    check(ordf_valid[0] && ordf_tag(0) == 200 && lq_train_valid && lq_train_dist == 9,
+          "first flag trains distance 9");
+    rsearch(0, 104, ADDR_B + 8, 8'h02);
+    tick(3);
+    check(dut.u_search.g_entry[50].flag_tag_q == 104 && dut.u_ordf.train_count_q == 2,
+          "younger store takes the training tag and trains again");
+    rsearch(0, 102, ADDR_B + 8, 8'h04);
+    tick(3);
+    check(dut.u_search.g_entry[50].flag_tag_q == 104 && dut.u_ordf.train_count_q == 2,
+          "older store leaves the training tag");
+    pred_train_ready = 1'b1;
+    settle();
+    check(lq_train_valid && lq_train_dist == 9 && lq_train_pred_idx == 'h1aa, "queue head 9");
+    tick();
+    settle();
+    check(lq_train_valid && lq_train_dist == 5 && lq_train_pred_idx == 'h1aa, "then distance 5");
+    flush(0, 200);
+    tick(2);
+    check(!lq_train_valid && lq_train_hold == 2'b00, "queue empty again");
 
     // -------------------------------------------------------------------------
     // Kill in C1 and in the ready cycle
