@@ -357,7 +357,13 @@
                        tag, p));
       case (kind)
         0: begin
-          if (!x.forwarded) fail($sformatf("%s did not forward from its second predicted store", tag));
+          if (!x.forwarded) begin
+            longint s1;
+            s1 = ep.get({name, ".req"}) - 1;
+            fail($sformatf("%s did not forward from its second predicted store: first select in cycle %0d, %0d second-store comparisons in the four cycles after it, value written back in cycle %0d from a select in cycle %0d",
+                           tag, s1, walks(0, s1 + 1, s1 + 4) + walks(1, s1 + 1, s1 + 4), w, s));
+            return 1'b0;
+          end
           if (w - s != 5)
             fail($sformatf("%s forwarded from its second predicted store %0d cycles after its select (specified 5)",
                            tag, w - s));
