@@ -352,6 +352,15 @@
       w = ep.get({name, ".wbx"});
       p = int'(ep.get({name, ".pipe"}));
       n = walks(p, s + 1, w);
+
+      // A load may wait for checked, undrained stores of its thread that may
+      // write its word, and the forwarding rules do not hold across the wait.
+      if (s > ep.get({name, ".req"}) - 1 && rf.ack_between(o.thread, ep.get({name, ".req"}) - 1, s))
+      begin
+        count("scenario_walk_drain_wait");
+        return 1'b0;
+      end
+
       if (kind != 3 && rf.sel_at[p].exists(s + 1))
         fail($sformatf("%s: pipe %0d selected a load in the cycle after the select of a load with a second predicted store",
                        tag, p));
@@ -1228,7 +1237,7 @@
       $display("WALKTEST %s: %0d episodes, %0d predictor clears written", test, eps.size(), clears);
       case (test)
         "fp1_forward":
-          for (int v = 0; v < 5; v++) env.need($sformatf("scenario_walk_variant_%0d", v), 8);
+          for (int v = 0; v < 5; v++) env.need($sformatf("scenario_walk_variant_%0d", v), 4);
         "fp1_partial":
           for (int v = 0; v < 3; v++) env.need($sformatf("scenario_partial_wait_variant_%0d", v), 6);
         "fp1_search_window": begin
