@@ -9,9 +9,10 @@ The architecture plan was reviewed before design work by reviewers who took
 no part in it and who had only the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets and reported faults
 they could show with a failing case. A second review of the plan added the
-atomics and reservation cases of Section 3. Each fix is in the plan and in
-the design, and each row names the test or run that covers it. A row whose
-test does not exist yet says so.
+atomics and reservation cases of Section 3, and the review of a later change
+to the plan the cases of Section 4. Each fix is in the plan and in the
+design, and each row names the test or run that covers it. A row whose test
+does not exist yet says so.
 
 2. First review
 ===============
