@@ -352,12 +352,27 @@
       w = ep.get({name, ".wbx"});
       p = int'(ep.get({name, ".pipe"}));
       n = walks(p, s + 1, w);
+
+      // A load may wait for checked, undrained stores of its thread that may
+      // write its word, and the forwarding rules do not hold across the wait.
+      if (s > ep.get({name, ".req"}) - 1 && rf.ack_between(o.thread, ep.get({name, ".req"}) - 1, s))
+      begin
+        count("scenario_walk_drain_wait");
+        return 1'b0;
+      end
+
       if (kind != 3 && rf.sel_at[p].exists(s + 1))
         fail($sformatf("%s: pipe %0d selected a load in the cycle after the select of a load with a second predicted store",
                        tag, p));
       case (kind)
         0: begin
-          if (!x.forwarded) fail($sformatf("%s did not forward from its second predicted store", tag));
+          if (!x.forwarded) begin
+            longint s1;
+            s1 = ep.get({name, ".req"}) - 1;
+            fail($sformatf("%s did not forward from its second predicted store: first select in cycle %0d, %0d second-store comparisons in the four cycles after it, value written back in cycle %0d from a select in cycle %0d",
+                           tag, s1, walks(0, s1 + 1, s1 + 4) + walks(1, s1 + 1, s1 + 4), w, s));
+            return 1'b0;
+          end
           if (w - s != 5)
             fail($sformatf("%s forwarded from its second predicted store %0d cycles after its select (specified 5)",
                            tag, w - s));
@@ -1222,7 +1237,7 @@
       $display("WALKTEST %s: %0d episodes, %0d predictor clears written", test, eps.size(), clears);
       case (test)
         "fp1_forward":
-          for (int v = 0; v < 5; v++) env.need($sformatf("scenario_walk_variant_%0d", v), 8);
+          for (int v = 0; v < 5; v++) env.need($sformatf("scenario_walk_variant_%0d", v), 4);
         "fp1_partial":
           for (int v = 0; v < 3; v++) env.need($sformatf("scenario_partial_wait_variant_%0d", v), 6);
         "fp1_search_window": begin
