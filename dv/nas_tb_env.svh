@@ -771,10 +771,12 @@
     function void script_early();
       if (directed) dir.early();
       if (threads_test) thr.early();
+      // A pair is dispatched once the one before it has left the ROB. The
+      // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
-          rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
-                                                                                 : 0;
+          rob.disp_limit[0] = (end_state != 0 || rob.rob[0].size() == 0 ||
+                               rob.disp_ptr[0] % 2 == 1) ? (1 << 30) : 0;
         default: ;
       endcase
     endfunction
