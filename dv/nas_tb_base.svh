@@ -193,12 +193,13 @@
       base = a - simm;
       trap = 1'b0;
       if (kind == KIND_LOAD || kind == KIND_STORE) begin
-        if (a[63:56] != 8'h0) begin
-          trap  = 1'b1;
-          cause = (kind == KIND_LOAD) ? CAUSE_LD_FAULT : CAUSE_ST_FAULT;
-        end else if ((a & ((64'd1 << size) - 64'd1)) != 64'd0) begin
+        // misaligned wins over out of range
+        if ((a & ((64'd1 << size) - 64'd1)) != 64'd0) begin
           trap  = 1'b1;
           cause = (kind == KIND_LOAD) ? CAUSE_LD_MISALIGN : CAUSE_ST_MISALIGN;
+        end else if (a[63:56] != 8'h0) begin
+          trap  = 1'b1;
+          cause = (kind == KIND_LOAD) ? CAUSE_LD_FAULT : CAUSE_ST_FAULT;
         end
       end else begin
         trap  = 1'b1;

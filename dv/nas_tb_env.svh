@@ -730,6 +730,12 @@
         void'(add(t, KIND_LOAD, 2'(b % 4), 1'b1, a, 0, pc_base[t] + 64'h810));
         void'(add(t, KIND_STORE, 2'(b % 4), 1'b0, a, rand64(), pc_base[t] + 64'h814));
       end
+      // misaligned and out of range
+      for (int size = 1; size < 4; size++) begin
+        a = (line_base(1'b1, t, 0) + 64'd1) | (64'd1 << (57 + size));
+        void'(add(t, KIND_LOAD, 2'(size), 1'b0, a, 0, pc_base[t] + 64'h818));
+        void'(add(t, KIND_STORE, 2'(size), 1'b0, a, rand64(), pc_base[t] + 64'h81c));
+      end
       for (int k = 2; k < 6; k++) void'(add(t, 3'(k), 2'd3, 1'b0, line_base(1'b0, t, 1), 0,
                                             pc_base[t] + 64'h820));
     endfunction
@@ -1076,6 +1082,8 @@
           need("cmpl_trap_cause6", 3);
           need("cmpl_trap_cause7", 8);
           need("trap_taken", 30);
+          need("wb_trap_misaligned_out_of_range", 6);
+          need("cmpl_trap_misaligned_out_of_range", 6);
         end
         "flush_operands": begin
           need("operand_stale_sent", 20);

@@ -820,6 +820,8 @@
           else if (cause != x.op.cause)
             fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), cause,
                            x.op.cause));
+          else if (cause == CAUSE_LD_MISALIGN && x.op.addr[63:56] != 8'h0)
+            stats.bump("wb_trap_misaligned_out_of_range");
           if (trap && data != 64'h0)
             fail($sformatf("trap writeback of %s carries data %h", x.describe(), data));
           if (trap) stats.bump("wb_trap");
@@ -905,7 +907,11 @@
         else if (x.cmpl_cause != x.op.cause)
           fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), x.cmpl_cause,
                          x.op.cause));
-        else stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
+        else begin
+          stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
+          if (x.op.cause == CAUSE_ST_MISALIGN && x.op.addr[63:56] != 8'h0)
+            stats.bump("cmpl_trap_misaligned_out_of_range");
+        end
         if (x.op.is_mem() && (!x.op_sent || x.op_cycle >= cycle))
           fail($sformatf("%s reported its trap before its address arrived", x.describe()));
         return;
