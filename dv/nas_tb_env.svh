@@ -740,6 +740,12 @@
         void'(add(t, KIND_LOAD, 2'(b % 4), 1'b1, a, 0, pc_base[t] + 64'h810));
         void'(add(t, KIND_STORE, 2'(b % 4), 1'b0, a, rand64(), pc_base[t] + 64'h814));
       end
+      // misaligned and out of range
+      for (int size = 1; size < 4; size++) begin
+        a = (line_base(1'b1, t, 0) + 64'd1) | (64'd1 << (57 + size));
+        void'(add(t, KIND_LOAD, 2'(size), 1'b0, a, 0, pc_base[t] + 64'h818));
+        void'(add(t, KIND_STORE, 2'(size), 1'b0, a, rand64(), pc_base[t] + 64'h81c));
+      end
       for (int k = 2; k < 6; k++) void'(add(t, 3'(k), 2'd3, 1'b0, line_base(1'b0, t, 1), 0,
                                             pc_base[t] + 64'h820));
     endfunction
@@ -782,10 +788,12 @@
       if (directed) dir.early();
       if (threads_test) thr.early();
       if (walk_test) walk.early();
+      // A pair is dispatched once the one before it has left the ROB. The
+      // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
-          rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
-                                                                                 : 0;
+          rob.disp_limit[0] = (end_state != 0 || rob.rob[0].size() == 0 ||
+                               rob.disp_ptr[0] % 2 == 1) ? (1 << 30) : 0;
         default: ;
       endcase
     endfunction
@@ -1087,6 +1095,8 @@
           need("cmpl_trap_cause6", 3);
           need("cmpl_trap_cause7", 8);
           need("trap_taken", 30);
+          need("wb_trap_misaligned_out_of_range", 6);
+          need("cmpl_trap_misaligned_out_of_range", 6);
         end
         "flush_operands": begin
           need("operand_stale_sent", 20);
