@@ -196,3 +196,113 @@ module nas_lsm_sva (
 endmodule
 
 bind nas_lsm nas_lsm_sva u_sva (.*);
+
+// =============================================================================
+// Age order across allocation and frees
+// =============================================================================
+// A second checker, bound beside the first, because it needs the allocation
+// ports. It shares this file so that every list that reads the checker of
+// nas_lsm also reads this one, hence the lint waiver.
+// verilator lint_off DECLFILENAME
+module nas_lsm_age_sva (
+    clk,
+    rst_n,
+    disp_thread,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
+    lq_valid,
+    lq_thread,
+    lsm_older
+);
+
+`include "nas_params.vh"
+
+  input wire                             clk;
+  input wire                             rst_n;
+  input wire [DISP_SLOTS*TID_W-1:0]      disp_thread;
+  input wire [DISP_SLOTS-1:0]            alloc_lq_wr_d0;
+  input wire [DISP_SLOTS*LQ_IDX_W-1:0]   alloc_lq_idx_d0;
+  input wire [LQ_ENTRIES-1:0]            lq_valid;
+  input wire [LQ_ENTRIES-1:0]            lq_thread;
+  input wire [LQ_ENTRIES*LQ_ENTRIES-1:0] lsm_older;
+
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_entries = LQ_ENTRIES;
+
+  // ===========================================================================
+  // Rows due after an allocation, and the previous cycle
+  // ===========================================================================
+  // A new load is younger than every valid load of its thread, and slot 1 is
+  // younger than slot 0 of the same thread.
+  logic [LQ_ENTRIES-1:0]            new_q;
+  logic [LQ_ENTRIES*LQ_ENTRIES-1:0] new_row_q;
+  logic [LQ_ENTRIES-1:0]            valid_prev_q;
+  logic [LQ_ENTRIES*LQ_ENTRIES-1:0] older_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_q        <= '0;
+      new_row_q    <= '0;
+      valid_prev_q <= '0;
+      older_prev_q <= '0;
+    end else begin
+      new_q        <= '0;
+      valid_prev_q <= lq_valid;
+      older_prev_q <= lsm_older;
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (alloc_lq_wr_d0[s]) begin
+          automatic int          idx    = int'(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]);
+          automatic logic [LQ_ENTRIES-1:0] row = '0;
+          for (int j = 0; j < loop_entries; j++) begin
+            row[j] = lq_valid[j] && lq_thread[j] == disp_thread[s*TID_W+:TID_W];
+          end
+          if (s == 1 && alloc_lq_wr_d0[0] && disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W]) begin
+            row[int'(alloc_lq_idx_d0[0+:LQ_IDX_W])] = 1'b1;
+          end
+          new_q[idx]                              <= 1'b1;
+          new_row_q[idx*LQ_ENTRIES+:LQ_ENTRIES] <= row;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Order checks
+  // ===========================================================================
+  logic transitive_error;
+  logic alloc_row_error;
+  logic stable_error;
+
+  always_comb begin
+    transitive_error = 1'b0;
+    alloc_row_error  = 1'b0;
+    stable_error     = 1'b0;
+    for (int i = 0; i < loop_entries; i++) begin
+      // every load older than an older load is older too
+      for (int j = 0; j < loop_entries; j++) begin
+        if (lsm_older[i*LQ_ENTRIES+j] &&
+            (lsm_older[j*LQ_ENTRIES+:LQ_ENTRIES] & ~lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES]) != '0) begin
+          transitive_error = 1'b1;
+        end
+      end
+      if (new_q[i] &&
+          lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] != (new_row_q[i*LQ_ENTRIES+:LQ_ENTRIES] & lq_valid)) begin
+        alloc_row_error = 1'b1;
+      end
+      // two loads keep their order while both stay valid
+      if (valid_prev_q[i] && lq_valid[i] &&
+          ((lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] ^ older_prev_q[i*LQ_ENTRIES+:LQ_ENTRIES]) &
+           valid_prev_q & lq_valid) != '0) begin
+        stable_error = 1'b1;
+      end
+    end
+  end
+
+  a_age_transitive: assert property (@(posedge clk) disable iff (!rst_n) !transitive_error);
+  a_age_alloc_row: assert property (@(posedge clk) disable iff (!rst_n) !alloc_row_error);
+  a_age_stable: assert property (@(posedge clk) disable iff (!rst_n) !stable_error);
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind nas_lsm nas_lsm_age_sva u_age_sva (.*);

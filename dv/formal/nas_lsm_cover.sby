@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 10
+timeout 240
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top nas_lsm_formal -I include -I rtl_include nas_lsm.v nas_lsm_formal.sv
+prep -top nas_lsm_formal
+
+[files]
+include/nas_params.vh     dv/formal/include/nas_params.vh
+rtl_include/nas_defs.vh   rtl/include/nas_defs.vh
+nas_lsm.v                 rtl/nas_lsm.v
+nas_lsm_formal.sv         dv/formal/nas_lsm_formal.sv
