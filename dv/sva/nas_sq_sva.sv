@@ -493,3 +493,221 @@ module nas_sq_sva (
 endmodule
 
 bind nas_sq nas_sq_sva u_sva (.*);
+
+// =============================================================================
+// Filter counters
+// =============================================================================
+// Bound into the filter itself to see its counters. The removal and size
+// checks are the input assumptions of the filter's proof in make formal, and
+// the other checks are the properties proved there. The checkers share this
+// file so that every list that reads the checker of nas_sq also reads them,
+// hence the lint waiver.
+// verilator lint_off DECLFILENAME
+module nas_sq_filter_sva (
+    clk,
+    rst_n,
+    filt_inc_valid,
+    filt_inc_thread,
+    filt_inc_bucket,
+    filt_ack_valid,
+    filt_ack_thread,
+    filt_ack_bucket,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    filt_flush_dec,
+    ldp_filt_rd_c1,
+    ldp_filt_thread_c1,
+    ldp_filt_addr_c1,
+    sq_filt_cnt_c2,
+    count_all
+);
+
+`include "nas_params.vh"
+
+  localparam FLUSH_DEC_W = 3;
+  localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
+
+  input logic                                  clk;
+  input logic                                  rst_n;
+  input logic                                  filt_inc_valid;
+  input logic [TID_W-1:0]                      filt_inc_thread;
+  input logic [FILTER_IDX_W-1:0]               filt_inc_bucket;
+  input logic                                  filt_ack_valid;
+  input logic [TID_W-1:0]                      filt_ack_thread;
+  input logic [FILTER_IDX_W-1:0]               filt_ack_bucket;
+  input logic                                  alloc_flush_f1;
+  input logic [TID_W-1:0]                      alloc_flush_thread_f1;
+  input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  input logic [LD_PIPES-1:0]                   ldp_filt_rd_c1;
+  input logic [LD_PIPES*TID_W-1:0]             ldp_filt_thread_c1;
+  input logic [LD_PIPES*WORD_ADDR_W-1:0]       ldp_filt_addr_c1;
+  input logic [LD_PIPES*FILTER_CNT_W-1:0]      sq_filt_cnt_c2;
+  input logic [COUNTERS*FILTER_CNT_W-1:0]      count_all;
+
+  // ===========================================================================
+  // Counted stores per thread and bucket
+  // ===========================================================================
+  int   stored     [COUNTERS];
+  int   stored_next[COUNTERS];
+  logic removed_error;
+  logic size_error;
+  logic exact_error;
+  logic [LD_PIPES-1:0] read_q;
+  logic [LD_PIPES-1:0] counted_q;
+
+  always_comb begin
+    removed_error = 1'b0;
+    size_error    = 1'b0;
+    exact_error   = 1'b0;
+    for (int c = 0; c < COUNTERS; c++) begin
+      automatic logic [TID_W-1:0]        t       = TID_W'(c / FILTER_BUCKETS);
+      automatic logic [FILTER_IDX_W-1:0] b       = FILTER_IDX_W'(c % FILTER_BUCKETS);
+      automatic int                      removed = 0;
+      if (filt_ack_valid && filt_ack_thread == t && filt_ack_bucket == b) begin
+        removed++;
+      end
+      if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+        removed += int'(filt_flush_dec[int'(b)*FLUSH_DEC_W+:FLUSH_DEC_W]);
+      end
+      stored_next[c] = stored[c] - removed;
+      if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) begin
+        stored_next[c]++;
+      end
+      if (removed > stored[c]) removed_error = 1'b1;
+      if (stored_next[c] > SQ_ENTRIES) size_error = 1'b1;
+      if (int'(count_all[c*FILTER_CNT_W+:FILTER_CNT_W]) != stored[c]) exact_error = 1'b1;
+    end
+  end
+
+  function automatic logic [FILTER_IDX_W-1:0] bucket_of(input logic [WORD_ADDR_W-1:0] addr);
+    logic [FILTER_IDX_W-1:0] folded;
+    folded = '0;
+    for (int i = 0; i < WORD_ADDR_W; i++) folded[i%FILTER_IDX_W] ^= addr[i];
+    return folded;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < COUNTERS; c++) stored[c] <= 0;
+      read_q    <= '0;
+      counted_q <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) stored[c] <= stored_next[c];
+      for (int p = 0; p < LD_PIPES; p++) begin
+        read_q[p]    <= ldp_filt_rd_c1[p];
+        counted_q[p] <= stored[int'(ldp_filt_thread_c1[p*TID_W+:TID_W]) * FILTER_BUCKETS +
+                               int'(bucket_of(ldp_filt_addr_c1[p*WORD_ADDR_W+:WORD_ADDR_W]))] > 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  a_filter_removed_counted: assert property (@(posedge clk) disable iff (!rst_n) !removed_error);
+  a_filter_size: assert property (@(posedge clk) disable iff (!rst_n) !size_error);
+  a_filter_count_exact: assert property (@(posedge clk) disable iff (!rst_n) !exact_error);
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      a_filter_hit: assert property (@(posedge clk) disable iff (!rst_n)
+          read_q[pipe] && counted_q[pipe] |-> sq_filt_cnt_c2[pipe*FILTER_CNT_W+:FILTER_CNT_W] != '0);
+    end
+  endgenerate
+
+endmodule
+
+// =============================================================================
+// Searched stores against the filter
+// =============================================================================
+// Every valid store whose search left p1 is counted once in the bucket of its
+// thread, and nothing else is.
+module nas_sq_searched_sva (
+    clk,
+    rst_n,
+    entry_valid,
+    entry_thread,
+    entry_bucket,
+    entry_searched,
+    filt_inc_valid,
+    filt_inc_thread,
+    filt_inc_bucket,
+    sq_free,
+    sq_free_thread,
+    free_bucket,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    filt_flush_dec
+);
+
+`include "nas_params.vh"
+
+  localparam FLUSH_DEC_W = 3;
+  localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
+
+  input logic                                  clk;
+  input logic                                  rst_n;
+  input logic [SQ_ENTRIES-1:0]                 entry_valid;
+  input logic [SQ_ENTRIES*TID_W-1:0]           entry_thread;
+  input logic [SQ_ENTRIES*FILTER_IDX_W-1:0]    entry_bucket;
+  input logic [SQ_ENTRIES-1:0]                 entry_searched;
+  input logic                                  filt_inc_valid;
+  input logic [TID_W-1:0]                      filt_inc_thread;
+  input logic [FILTER_IDX_W-1:0]               filt_inc_bucket;
+  input logic                                  sq_free;
+  input logic [TID_W-1:0]                      sq_free_thread;
+  input logic [FILTER_IDX_W-1:0]               free_bucket;
+  input logic                                  alloc_flush_f1;
+  input logic [TID_W-1:0]                      alloc_flush_thread_f1;
+  input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_entries = SQ_ENTRIES;
+
+  int                    counted[COUNTERS];
+  logic [SQ_ENTRIES-1:0] searched_prev_q;
+  logic                  searched_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < COUNTERS; c++) counted[c] <= 0;
+      searched_prev_q <= '0;
+    end else begin
+      searched_prev_q <= entry_searched;
+      for (int c = 0; c < COUNTERS; c++) begin
+        automatic logic [TID_W-1:0]        t    = TID_W'(c / FILTER_BUCKETS);
+        automatic logic [FILTER_IDX_W-1:0] b    = FILTER_IDX_W'(c % FILTER_BUCKETS);
+        automatic int                      next = counted[c];
+        if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) next++;
+        if (sq_free && sq_free_thread == t && free_bucket == b) next--;
+        if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
+          next -= int'(filt_flush_dec[int'(b)*FLUSH_DEC_W+:FLUSH_DEC_W]);
+        end
+        counted[c] <= next;
+      end
+    end
+  end
+
+  always_comb begin
+    automatic int held[COUNTERS];
+    for (int c = 0; c < COUNTERS; c++) held[c] = 0;
+    for (int e = 0; e < loop_entries; e++) begin
+      if (entry_valid[e] && entry_searched[e] && searched_prev_q[e]) begin
+        held[int'(entry_thread[e*TID_W+:TID_W]) * FILTER_BUCKETS +
+             int'(entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W])]++;
+      end
+    end
+    searched_error = 1'b0;
+    for (int c = 0; c < COUNTERS; c++) begin
+      if (held[c] != counted[c]) searched_error = 1'b1;
+    end
+  end
+
+  a_filter_searched: assert property (@(posedge clk) disable iff (!rst_n) !searched_error);
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind nas_sq_filter nas_sq_filter_sva u_filter_sva (.*);
+bind nas_sq nas_sq_searched_sva u_searched_sva (.*);
