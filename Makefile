@@ -344,6 +344,55 @@ mutants-prove:
 	@$(MUTANT_ENV) python3 dv/mutants/run.py --prove $(MUTANT) $(MUTANT_TABLE)
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Each name below is a SymbiYosys file of dv/formal, run from the repository
+# root, FORMAL_JOBS at a time. A proof passes only when SymbiYosys exits 0 and
+# its status file reads PASS, so a failed, undecided or timed-out proof fails
+# the target. Every file also carries its own time limit, below this one.
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_PROOFS  := nas_lsm nas_lsm_cover nas_sq_filter nas_own_match nas_alloc_tree
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 300
+SBY            ?= sby
+FORMAL_EXES    := $(SBY) $(YOSYS) yosys-abc yosys-smtbmc yices-smt2 timeout xargs
+
+.PHONY: formal
+
+# abc can hang when TERM is unset and TMPDIR is long, so every run gets
+# TMPDIR=/tmp.
+formal:
+	@missing=0; \
+	for exe in $(FORMAL_EXES); do \
+	  if ! command -v $$exe > /dev/null 2>&1; then echo "missing tool: $$exe"; missing=1; fi; \
+	done; \
+	if [ $$missing -ne 0 ]; then echo "formal: 0 passed, 1 failed"; exit 1; fi
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)
+	@for proof in $(FORMAL_PROOFS); do \
+	  if [ ! -f dv/formal/$$proof.sby ]; then echo "formal: dv/formal/$$proof.sby is missing" >&2; exit 1; fi; \
+	  echo "start=\$$(date +%s); rc=0; TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$proof dv/formal/$$proof.sby > $(FORMAL_DIR)/$$proof.log 2>&1 < /dev/null || rc=\$$?; echo \$$rc \$$(( \$$(date +%s) - start )) > $(FORMAL_DIR)/$$proof.rc"; \
+	done > $(FORMAL_DIR)/commands.sh
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(FORMAL_JOBS) at a time"
+	@start=$$(date +%s); xargs -P $(FORMAL_JOBS) -I CMD bash -c CMD < $(FORMAL_DIR)/commands.sh; \
+	echo $$(( $$(date +%s) - start )) > $(FORMAL_DIR)/seconds.txt
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  rc=missing; seconds=-; status=missing; \
+	  if [ -s $(FORMAL_DIR)/$$proof.rc ]; then read -r rc seconds < $(FORMAL_DIR)/$$proof.rc; fi; \
+	  if [ -s $(FORMAL_DIR)/$$proof/status ]; then read -r status _ < $(FORMAL_DIR)/$$proof/status; fi; \
+	  verdict=FAIL; reason=""; \
+	  if [ "$$rc" = 124 ] || [ "$$rc" = 137 ]; then reason="wall-clock time-out of $(FORMAL_TIMEOUT) s"; \
+	  elif [ "$$rc" != 0 ]; then reason="exit code $$rc, status $$status"; \
+	  elif [ "$$status" != PASS ]; then reason="status $$status"; \
+	  else verdict=PASS; fi; \
+	  printf '%-4s  formal     %-32s  %4s s  %s\n' "$$verdict" "$$proof" "$$seconds" "$$reason"; \
+	  if [ "$$verdict" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); grep -E 'failed assertion|ERROR|unreached' $(FORMAL_DIR)/$$proof.log | head -n 10 || true; fi; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed in $$(cat $(FORMAL_DIR)/seconds.txt) s"; \
+	[ $$failed -eq 0 ]
+
+# -----------------------------------------------------------------------------
 # Clean
 # -----------------------------------------------------------------------------
 clean:
