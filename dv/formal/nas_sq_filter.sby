@@ -7,11 +7,11 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang --top nas_sq_filter_formal -I rtl_include nas_sq_hash.v nas_sq_filter.v nas_sq_filter_formal.sv
+read_slang --top nas_sq_filter_formal -I include -I rtl_include nas_sq_hash.v nas_sq_filter.v nas_sq_filter_formal.sv
 prep -top nas_sq_filter_formal
 
 [files]
-rtl_include/nas_params.vh   rtl/include/nas_params.vh
+include/nas_params.vh       dv/formal/include/nas_params.vh
 rtl_include/nas_defs.vh     rtl/include/nas_defs.vh
 nas_sq_hash.v               rtl/nas_sq_hash.v
 nas_sq_filter.v             rtl/nas_sq_filter.v

@@ -11,17 +11,15 @@ module nas_sq_filter_formal (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
-    alloc_flush_f1,
-    alloc_flush_thread_f1,
-    filt_flush_dec,
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count,
     ldp_filt_rd_c1,
     ldp_filt_thread_c1,
     ldp_filt_addr_c1
 );
 
 `include "nas_params.vh"
-
-  localparam FLUSH_DEC_W = 3;
   localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
   localparam CNT_MAX     = (1 << FILTER_CNT_W) - 1;
   localparam STORED_W    = FILTER_CNT_W + 1;
@@ -37,9 +35,9 @@ module nas_sq_filter_formal (
   input wire                                  filt_ack_valid;
   input wire [TID_W-1:0]                      filt_ack_thread;
   input wire [FILTER_IDX_W-1:0]               filt_ack_bucket;
-  input wire                                  alloc_flush_f1;
-  input wire [TID_W-1:0]                      alloc_flush_thread_f1;
-  input wire [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  input wire                                  filt_dec_valid;
+  input wire [TID_W-1:0]                      filt_dec_thread;
+  input wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   input wire [LD_PIPES-1:0]                   ldp_filt_rd_c1;
   input wire [LD_PIPES*TID_W-1:0]             ldp_filt_thread_c1;
   input wire [LD_PIPES*WORD_ADDR_W-1:0]       ldp_filt_addr_c1;
@@ -58,9 +56,9 @@ module nas_sq_filter_formal (
       .filt_ack_valid       (filt_ack_valid),
       .filt_ack_thread      (filt_ack_thread),
       .filt_ack_bucket      (filt_ack_bucket),
-      .alloc_flush_f1       (alloc_flush_f1),
-      .alloc_flush_thread_f1(alloc_flush_thread_f1),
-      .filt_flush_dec       (filt_flush_dec),
+      .filt_dec_valid       (filt_dec_valid),
+      .filt_dec_thread(filt_dec_thread),
+      .filt_dec_count       (filt_dec_count),
       .ldp_filt_rd_c1       (ldp_filt_rd_c1),
       .ldp_filt_thread_c1   (ldp_filt_thread_c1),
       .ldp_filt_addr_c1     (ldp_filt_addr_c1),
@@ -91,8 +89,8 @@ module nas_sq_filter_formal (
         minus_ack[c] = filt_ack_valid && filt_ack_thread == TID_W'(t) &&
                        filt_ack_bucket == FILTER_IDX_W'(b);
         minus_flush[c*STORED_W+:STORED_W] =
-            (alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t)) ?
-            STORED_W'(filt_flush_dec[b*FLUSH_DEC_W+:FLUSH_DEC_W]) : '0;
+            (filt_dec_valid && filt_dec_thread == TID_W'(t)) ?
+            STORED_W'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]) : '0;
         stored_next[c*STORED_W+:STORED_W] = stored_q[c*STORED_W+:STORED_W] +
             STORED_W'(plus[c]) - STORED_W'(minus_ack[c]) - minus_flush[c*STORED_W+:STORED_W];
       end

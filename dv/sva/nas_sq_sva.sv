@@ -766,9 +766,9 @@ module nas_sq_filter_sva (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
-    alloc_flush_f1,
-    alloc_flush_thread_f1,
-    filt_flush_dec,
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count,
     ldp_filt_rd_c1,
     ldp_filt_thread_c1,
     ldp_filt_addr_c1,
@@ -777,8 +777,6 @@ module nas_sq_filter_sva (
 );
 
 `include "nas_params.vh"
-
-  localparam FLUSH_DEC_W = 3;
   localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
 
   input logic                                  clk;
@@ -789,9 +787,9 @@ module nas_sq_filter_sva (
   input logic                                  filt_ack_valid;
   input logic [TID_W-1:0]                      filt_ack_thread;
   input logic [FILTER_IDX_W-1:0]               filt_ack_bucket;
-  input logic                                  alloc_flush_f1;
-  input logic [TID_W-1:0]                      alloc_flush_thread_f1;
-  input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
+  input logic                                  filt_dec_valid;
+  input logic [TID_W-1:0]                      filt_dec_thread;
+  input logic [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   input logic [LD_PIPES-1:0]                   ldp_filt_rd_c1;
   input logic [LD_PIPES*TID_W-1:0]             ldp_filt_thread_c1;
   input logic [LD_PIPES*WORD_ADDR_W-1:0]       ldp_filt_addr_c1;
@@ -820,8 +818,8 @@ module nas_sq_filter_sva (
       if (filt_ack_valid && filt_ack_thread == t && filt_ack_bucket == b) begin
         removed++;
       end
-      if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
-        removed += int'(filt_flush_dec[int'(b)*FLUSH_DEC_W+:FLUSH_DEC_W]);
+      if (filt_dec_valid && filt_dec_thread == t) begin
+        removed += int'(filt_dec_count[int'(b)*FILTER_DEC_W+:FILTER_DEC_W]);
       end
       stored_next[c] = stored[c] - removed;
       if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) begin
@@ -890,14 +888,14 @@ module nas_sq_searched_sva (
     sq_free,
     sq_free_thread,
     free_bucket,
+    filt_dec_valid,
+    filt_dec_thread,
+    filt_dec_count,
     alloc_flush_f1,
-    alloc_flush_thread_f1,
-    filt_flush_dec
+    alloc_flush_thread_f1
 );
 
 `include "nas_params.vh"
-
-  localparam FLUSH_DEC_W = 3;
   localparam COUNTERS    = NAS_THREADS * FILTER_BUCKETS;
 
   input logic                                  clk;
@@ -912,9 +910,11 @@ module nas_sq_searched_sva (
   input logic                                  sq_free;
   input logic [TID_W-1:0]                      sq_free_thread;
   input logic [FILTER_IDX_W-1:0]               free_bucket;
+  input logic                                  filt_dec_valid;
+  input logic [TID_W-1:0]                      filt_dec_thread;
+  input logic [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   input logic                                  alloc_flush_f1;
   input logic [TID_W-1:0]                      alloc_flush_thread_f1;
-  input logic [FILTER_BUCKETS*FLUSH_DEC_W-1:0] filt_flush_dec;
 
   // Loop bound held in a variable, so the simulator keeps the loops rolled
   int loop_entries = SQ_ENTRIES;
@@ -923,20 +923,29 @@ module nas_sq_searched_sva (
   logic [SQ_ENTRIES-1:0] searched_prev_q;
   logic                  searched_error;
 
+  // The counts of a flushed thread's searched stores come out of the filter
+  // up to two cycles after its entries are killed, so the match is not
+  // asserted for that thread in those cycles.
+  logic [2:0]            flush_lag_q[NAS_THREADS];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < COUNTERS; c++) counted[c] <= 0;
+      for (int t = 0; t < NAS_THREADS; t++) flush_lag_q[t] <= '0;
       searched_prev_q <= '0;
     end else begin
       searched_prev_q <= entry_searched;
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        flush_lag_q[t] <= {flush_lag_q[t][1:0], alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t)};
+      end
       for (int c = 0; c < COUNTERS; c++) begin
         automatic logic [TID_W-1:0]        t    = TID_W'(c / FILTER_BUCKETS);
         automatic logic [FILTER_IDX_W-1:0] b    = FILTER_IDX_W'(c % FILTER_BUCKETS);
         automatic int                      next = counted[c];
         if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) next++;
         if (sq_free && sq_free_thread == t && free_bucket == b) next--;
-        if (alloc_flush_f1 && alloc_flush_thread_f1 == t) begin
-          next -= int'(filt_flush_dec[int'(b)*FLUSH_DEC_W+:FLUSH_DEC_W]);
+        if (filt_dec_valid && filt_dec_thread == t) begin
+          next -= int'(filt_dec_count[int'(b)*FILTER_DEC_W+:FILTER_DEC_W]);
         end
         counted[c] <= next;
       end
@@ -954,7 +963,7 @@ module nas_sq_searched_sva (
     end
     searched_error = 1'b0;
     for (int c = 0; c < COUNTERS; c++) begin
-      if (held[c] != counted[c]) searched_error = 1'b1;
+      if (held[c] != counted[c] && flush_lag_q[c / FILTER_BUCKETS] == '0) searched_error = 1'b1;
     end
   end
 

@@ -81,9 +81,11 @@ localparam REG_DATA_W       = 64;
 // -----------------------------------------------------------------------------
 // Ordering checker and filter
 // -----------------------------------------------------------------------------
-localparam SEARCH_AHEAD     = 4;
+localparam SEARCH_AHEAD     = 12;
+localparam PSEARCH_DONE_LAT = 5;
 localparam FILTER_BUCKETS   = 32;
 localparam FILTER_IDX_W     = 5;
 localparam FILTER_CNT_W     = 6;
+localparam FILTER_DEC_W     = 4;
 localparam REPLAY_DELAY     = 3;
 localparam REPLAY_CNT_W     = 2;
