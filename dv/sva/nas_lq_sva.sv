@@ -209,6 +209,16 @@ module nas_lq_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
                      alloc_lq_wr_d0[s] |-> !lq_valid[alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]]);
 
+    // The LSM writes a new entry's age row at the end of D1, so in D1 the
+    // entry must give the coherence search and the oldest-flag pick no reason
+    // to read it.
+    a_alloc_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     alloc_lq_wr_d0[s] |=>
+                     !entry_issued[$past(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W])] &&
+                     !flag_valid[$past(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W])] &&
+                     !coh_flag[$past(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W])]);
+
     a_commit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
                      alloc_lq_commit[s] |->
