@@ -252,7 +252,9 @@ Signal                        Meaning
 ``lsm_grant_c1[p]``           ``lsm_sel_c0[p]`` registered
 ``lsm_older``                 Age matrix, bit ``i*64 + j`` set when entry
                               ``j`` is a valid load of the same thread older
-                              than entry ``i``
+                              than entry ``i``. In the D1 cycle of a new
+                              entry its column reads zero and its row is not
+                              defined (Section 4.3.1).
 ============================  ===============================================
 
 A load is ready when ``lq_issue_ok`` is set and its row has no bit left. Pipe
@@ -267,6 +269,76 @@ set at such a select and masks every ready bit of the pipe in the next
 cycle. An empty cycle leaves the round robin as it was. The oldest ready
 load of a thread is selected within four cycles: a skip, a walk load of the
 other thread, a second skip, then the load.
+
+4.3.1 Age matrix
+~~~~~~~~~~~~~~~~
+
+The age matrix holds one row per LQ entry, with a bit set for every valid
+load of the same thread that is older than the entry. The select reads the
+rows directly (``age_q``), and ``nas_lq`` reads them through ``lsm_older``,
+which masks the bits of entries that are not valid.
+
+A new entry's row is written at the end of D1, one cycle after the LQ entry.
+The late write keeps the matrix off the path from the dispatch port through
+the slot acceptance and the LQ pick. The allocation of each slot is
+registered at the end of D0 in the registers of the following table.
+
+======================  =====================================================
+Register                Contents
+======================  =====================================================
+``age_wr_d1_q[s]``      Slot ``s`` took an LQ entry
+``age_idx_d1_q[s]``     LQ index of slot ``s``
+``age_thread_d1_q[s]``  Thread of slot ``s``
+``slot0_older_d1_q``    Slot 0 took an LQ entry and both slots are of one
+                        thread
+======================  =====================================================
+
+In D1 the new entries are already set in ``lq_valid``. Each new row is
+therefore formed from the valid loads of its thread without the two new
+entries, and the row of slot 1 adds the entry of slot 0 when
+``slot0_older_d1_q`` is set. The row of slot 0 thus leaves out slot 1, and
+neither row holds its own entry. The column of each new entry is cleared in
+every row in the same cycle, because the new load is younger than all of
+them. Loads of the next group, allocated in D1, are not yet valid and are
+left out. Their own rows, written one cycle later, include this group.
+
+The write one cycle late is safe for the select, because a load is not ready
+before its scheduling row is written in D2. A new entry is not ready in D1,
+so the select neither reads its row nor counts a bit of its column.
+
+For ``nas_lq`` the following table gives what ``lsm_older`` shows for an
+entry in its D1 cycle.
+
+==============  ==========================  ==================================
+Bits            Value in D1                 Use in ``nas_lq``
+==============  ==========================  ==================================
+Column (the     Zero, masked by the         A stale bit from the previous
+new load as     registered allocation       occupant would show the new load
+older)                                      as older than a younger, performed
+                                            load of that thread. The coherence
+                                            search counts a load without an
+                                            address as open, so an
+                                            invalidation or another thread's
+                                            drain of the line would
+                                            re-execute the performed load for
+                                            nothing.
+Row (loads      The previous occupant's     Read only for a flagged load (the
+older than the  row, limited to valid       oldest-flag pick and the training
+new load)       loads outside the group     that follows it) or a performed
+                                            load (the coherence search). The
+                                            LQ clears issue and flags at
+                                            allocation, and issue waits for
+                                            the D2 row, so a new entry is
+                                            neither in D1.
+==============  ==========================  ==================================
+
+From D2 on the row and column of the new entry are exact.
+
+A flush cannot remove a new entry in D1. A flush in D0 stops the slots of its
+thread from being accepted, and the thread takes no entry in the next cycle.
+A flush in D1 kills the new entries in D2, after their rows are written, and
+the bits of a killed entry read as zero through ``lq_valid``. When the index
+is taken again, its row and column are written in its own D1.
 
 4.4 nas_lq
 ----------

@@ -78,38 +78,62 @@ module nas_lsm (
   assign column_keep = sq_valid & ~sq_completed;
 
   // ===========================================================================
-  // Age rows at allocation
+  // Age rows, written in D1
   // ===========================================================================
-  // Every valid load of the thread is older than a new one, and slot 0 is
-  // older than slot 1 of the same thread. A new entry's column is cleared in
-  // every other row, because it is younger than all of them.
+  // The allocation is registered and the rows are written at the end of D1,
+  // which keeps the age matrix off the dispatch acceptance path. The new
+  // entries are valid by then, so the group is left out of the valid loads
+  // and slot 1 takes slot 0 from the registered flag. A new entry's column is
+  // cleared in every row, and lsm_older masks it in D1.
+  reg  [DISP_SLOTS-1:0]          age_wr_d1_q;
+  reg  [DISP_SLOTS*LQ_IDX_W-1:0] age_idx_d1_q;
+  reg  [DISP_SLOTS*TID_W-1:0]    age_thread_d1_q;
+  reg                            slot0_older_d1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_wr_d1_q      <= {DISP_SLOTS{1'b0}};
+      age_idx_d1_q     <= {(DISP_SLOTS * LQ_IDX_W) {1'b0}};
+      age_thread_d1_q  <= {(DISP_SLOTS * TID_W) {1'b0}};
+      slot0_older_d1_q <= 1'b0;
+    end else begin
+      age_wr_d1_q      <= alloc_lq_wr_d0;
+      age_idx_d1_q     <= alloc_lq_idx_d0;
+      age_thread_d1_q  <= disp_thread;
+      slot0_older_d1_q <= alloc_lq_wr_d0[0] &
+          (disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W]);
+    end
+  end
+
   wire [TID_W-1:0]      thread0;
   wire [TID_W-1:0]      thread1;
   wire [LQ_IDX_W-1:0]   alloc_idx0;
   wire [LQ_IDX_W-1:0]   alloc_idx1;
-  wire                  slot0_older;
   wire [LQ_ENTRIES-1:0] age_row0;
   wire [LQ_ENTRIES-1:0] age_row1;
   wire [LQ_ENTRIES-1:0] age_clear;
+  wire [LQ_ENTRIES-1:0] older_valid;
 
-  assign thread0     = disp_thread[0+:TID_W];
-  assign thread1     = disp_thread[TID_W+:TID_W];
-  assign alloc_idx0  = alloc_lq_idx_d0[0+:LQ_IDX_W];
-  assign alloc_idx1  = alloc_lq_idx_d0[LQ_IDX_W+:LQ_IDX_W];
-  assign slot0_older = alloc_lq_wr_d0[0] & (thread0 == thread1);
+  assign thread0    = age_thread_d1_q[0+:TID_W];
+  assign thread1    = age_thread_d1_q[TID_W+:TID_W];
+  assign alloc_idx0 = age_idx_d1_q[0+:LQ_IDX_W];
+  assign alloc_idx1 = age_idx_d1_q[LQ_IDX_W+:LQ_IDX_W];
 
   genvar entry;
   generate
     for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin : g_age_setup
       localparam [LQ_IDX_W-1:0] IDX = entry;
 
-      assign age_row0[entry]  = lq_valid[entry] & (lq_thread[entry] == thread0);
-      assign age_row1[entry]  = (lq_valid[entry] & (lq_thread[entry] == thread1)) |
-          (slot0_older & (alloc_idx0 == IDX));
-      assign age_clear[entry] = (alloc_lq_wr_d0[0] & (alloc_idx0 == IDX)) |
-          (alloc_lq_wr_d0[1] & (alloc_idx1 == IDX));
+      assign age_clear[entry] = (age_wr_d1_q[0] & (alloc_idx0 == IDX)) |
+          (age_wr_d1_q[1] & (alloc_idx1 == IDX));
+      assign age_row0[entry]  = older_valid[entry] & (lq_thread[entry] == thread0);
+      assign age_row1[entry]  = (older_valid[entry] & (lq_thread[entry] == thread1)) |
+          (slot0_older_d1_q & (alloc_idx0 == IDX));
     end
   endgenerate
+
+  // valid loads other than the group in D1
+  assign older_valid = lq_valid & ~age_clear;
 
   // ===========================================================================
   // Rows
@@ -135,8 +159,8 @@ module nas_lsm (
       assign age     = age_q[entry*LQ_ENTRIES+:LQ_ENTRIES];
       assign row_wr0 = pred_row_wr_d2[0] & (pred_row_lq_idx_d2[0+:LQ_IDX_W] == IDX);
       assign row_wr1 = pred_row_wr_d2[1] & (pred_row_lq_idx_d2[LQ_IDX_W+:LQ_IDX_W] == IDX);
-      assign alloc0  = alloc_lq_wr_d0[0] & (alloc_idx0 == IDX);
-      assign alloc1  = alloc_lq_wr_d0[1] & (alloc_idx1 == IDX);
+      assign alloc0  = age_wr_d1_q[0] & (alloc_idx0 == IDX);
+      assign alloc1  = age_wr_d1_q[1] & (alloc_idx1 == IDX);
 
       // scheduling row
       assign row_next = (row_wr0 ? pred_row_d2[0+:SQ_ENTRIES] :
@@ -167,8 +191,8 @@ module nas_lsm (
         end
       end
 
-      // bits of entries that are no longer valid read as zero
-      assign lsm_older[entry*LQ_ENTRIES+:LQ_ENTRIES] = age & lq_valid;
+      // bits of entries that are no longer valid, or new in D1, read as zero
+      assign lsm_older[entry*LQ_ENTRIES+:LQ_ENTRIES] = age & older_valid;
     end
   endgenerate
 

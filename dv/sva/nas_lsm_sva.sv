@@ -5,6 +5,8 @@
 module nas_lsm_sva (
     clk,
     rst_n,
+    alloc_lq_wr_d0,
+    alloc_lq_idx_d0,
     lq_valid,
     lq_thread,
     lq_issue_ok,
@@ -32,6 +34,8 @@ module nas_lsm_sva (
 
   input wire                             clk;
   input wire                             rst_n;
+  input wire [DISP_SLOTS-1:0]            alloc_lq_wr_d0;
+  input wire [DISP_SLOTS*LQ_IDX_W-1:0]   alloc_lq_idx_d0;
   input wire [LQ_ENTRIES-1:0]            lq_valid;
   input wire [LQ_ENTRIES-1:0]            lq_thread;
   input wire [LQ_ENTRIES-1:0]            lq_issue_ok;
@@ -60,8 +64,10 @@ module nas_lsm_sva (
   logic [LQ_ENTRIES-1:0]          oldest_view;
   logic [LD_PIPES*NAS_THREADS-1:0] has_view;
   logic [LD_PIPES*NAS_THREADS-1:0] served_view;
+  logic [LQ_ENTRIES-1:0]          new_view;
   logic                           age_error;
   logic                           older_invalid_error;
+  logic                           new_column_error;
   logic                           column_error;
 
   assign keep = sq_valid & ~sq_completed;
@@ -71,6 +77,20 @@ module nas_lsm_sva (
     else keep_prev <= keep;
   end
 
+  // Entries allocated in the previous cycle. Their rows are written at the
+  // end of this cycle, so they are left out of the order check until then,
+  // and no row may show them as older.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_view <= '0;
+    end else begin
+      new_view <= '0;
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (alloc_lq_wr_d0[s]) new_view[alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     ready_view   = '0;
     oldest_view  = '0;
@@ -78,6 +98,7 @@ module nas_lsm_sva (
     served_view  = '0;
     age_error    = 1'b0;
     older_invalid_error = 1'b0;
+    new_column_error = 1'b0;
     column_error = 1'b0;
 
     for (int i = 0; i < loop_entries; i++) begin
@@ -105,8 +126,9 @@ module nas_lsm_sva (
     for (int i = 0; i < loop_entries; i++) begin
       if (lsm_older[i*LQ_ENTRIES+i]) age_error = 1'b1;
       if ((lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] & ~lq_valid) != '0) older_invalid_error = 1'b1;
+      if ((lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] & new_view) != '0) new_column_error = 1'b1;
       for (int j = i + 1; j < loop_entries; j++) begin
-        if (lq_valid[i] && lq_valid[j]) begin
+        if (lq_valid[i] && lq_valid[j] && !new_view[i] && !new_view[j]) begin
           if (lq_thread[i] == lq_thread[j]) begin
             if (lsm_older[i*LQ_ENTRIES+j] == lsm_older[j*LQ_ENTRIES+i]) age_error = 1'b1;
           end else begin
@@ -145,6 +167,12 @@ module nas_lsm_sva (
   a_column_cleared: assert property (@(posedge clk) disable iff (!rst_n) !column_error);
   a_age_order: assert property (@(posedge clk) disable iff (!rst_n) !age_error);
   a_older_valid: assert property (@(posedge clk) disable iff (!rst_n) !older_invalid_error);
+  a_new_column: assert property (@(posedge clk) disable iff (!rst_n) !new_column_error);
+
+  // the select reads age_q unmasked, so a new entry must not be ready before
+  // its age row and column are written
+  a_new_not_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      (lq_issue_ok & new_view) == '0);
 
   // ===========================================================================
   // Select, grant and the issue bound

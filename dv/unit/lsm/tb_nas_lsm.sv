@@ -113,6 +113,8 @@ module tb_nas_lsm;
   int stat_skips;
   int stat_skip_ready;
   int stat_limit_hits;
+  int stat_early_kills;
+  int stat_stale_masked;
 
   // knobs
   int pct_alloc;
@@ -121,6 +123,7 @@ module tb_nas_lsm;
   int pct_dealloc;
   int pct_replay;
   int pct_walk;
+  int pct_early_kill;
   int thread_bias;
 
   task automatic fail(input string msg);
@@ -133,21 +136,21 @@ module tb_nas_lsm;
     case (p)
       0: begin
         pct_alloc = 60; pct_row_bit = 4; pct_sq_done = 8; pct_dealloc = 6; pct_replay = 30;
-        pct_walk = 20; thread_bias = 50;
+        pct_walk = 20; pct_early_kill = 5; thread_bias = 50;
       end
       1: begin
         // heavy rows and slow completion, so loads wait on columns
         pct_alloc = 70; pct_row_bit = 15; pct_sq_done = 2; pct_dealloc = 4; pct_replay = 50;
-        pct_walk = 0; thread_bias = 50;
+        pct_walk = 0; pct_early_kill = 0; thread_bias = 50;
       end
       2: begin
         // one thread mostly, many replays
         pct_alloc = 80; pct_row_bit = 2; pct_sq_done = 10; pct_dealloc = 5; pct_replay = 70;
-        pct_walk = 50; thread_bias = 90;
+        pct_walk = 50; pct_early_kill = 10; thread_bias = 90;
       end
       default: begin
         pct_alloc = 90; pct_row_bit = 1; pct_sq_done = 20; pct_dealloc = 10; pct_replay = 80;
-        pct_walk = 70; thread_bias = 50;
+        pct_walk = 70; pct_early_kill = 5; thread_bias = 50;
       end
     endcase
   endtask
@@ -194,6 +197,7 @@ module tb_nas_lsm;
     stat_issued = 0; stat_both_ready = 0; stat_rr_switch = 0; stat_blocked_cycles = 0;
     stat_max_wait = 0; stat_allocs = 0; stat_deallocs = 0; stat_clear_vs_write = 0;
     stat_walk_sel = 0; stat_skips = 0; stat_skip_ready = 0; stat_limit_hits = 0;
+    stat_early_kills = 0; stat_stale_masked = 0;
     seq_next = 0;
     model_reset();
     set_phase(0);
@@ -359,14 +363,27 @@ module tb_nas_lsm;
       if (lsm_sel_valid_c0 != exp_sel_valid) fail("select valid mismatch");
       if (lsm_grant_c1 != sel_prev || lsm_grant_valid_c1 != sel_valid_prev) fail("grant mismatch");
 
-      // age matrix against allocation order
+      // Age matrix against allocation order. The row of a load allocated in
+      // the previous cycle is written at the end of this one, so it is
+      // checked from the next cycle on. Its column must already read zero.
       for (int i = 0; i < n_lq; i++) begin
-        if (!valid_m[i]) continue;
+        if (!valid_m[i] || born_m[i] == cycle - 1) continue;
         for (int j = 0; j < n_lq; j++) begin
           bit exp_older;
           exp_older = valid_m[j] && j != i && thread_m[j] == thread_m[i] && seq_m[j] < seq_m[i];
           if (lsm_older[i*LQ_ENTRIES+j] != exp_older) begin
             fail($sformatf("age bit %0d,%0d is %0d", i, j, lsm_older[i*LQ_ENTRIES+j]));
+          end
+        end
+      end
+
+      // stale column bits of new loads that only the mask hides
+      for (int j = 0; j < n_lq; j++) begin
+        if (!valid_m[j] || born_m[j] != cycle - 1) continue;
+        for (int i = 0; i < n_lq; i++) begin
+          if (valid_m[i] && u_dut.age_q[i*LQ_ENTRIES+j]) begin
+            stat_stale_masked++;
+            break;
           end
         end
       end
@@ -415,6 +432,15 @@ module tb_nas_lsm;
           if (!addr_m[i] && $urandom_range(0, 99) < 25) addr_m[i] = 1'b1;
           if (written_m[i] && born_m[i] <= cycle - 3 && $urandom_range(0, 99) < pct_dealloc) begin
             valid_m[i] = 1'b0;
+            stat_deallocs++;
+          end else if (born_m[i] >= cycle - 2 && $urandom_range(0, 99) < pct_early_kill) begin
+            // killed in D1 or D2, before or with its row write, and free to
+            // be taken again in the next cycle
+            valid_m[i] = 1'b0;
+            for (int k = row_wr_q.size() - 1; k >= 0; k--) begin
+              if (row_wr_q[k].idx == i) row_wr_q.delete(k);
+            end
+            stat_early_kills++;
             stat_deallocs++;
           end
         end
@@ -465,8 +491,11 @@ module tb_nas_lsm;
     $display("row writes with cleared columns %0d", stat_clear_vs_write);
     $display("walk selects %0d, skipped cycles %0d (%0d with a ready load), selects after %0d passes %0d",
              stat_walk_sel, stat_skips, stat_skip_ready, PASS_LIMIT, stat_limit_hits);
+    $display("loads killed in D1 or D2 %0d, new loads with a stale column bit %0d",
+             stat_early_kills, stat_stale_masked);
     if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0 ||
-        stat_skip_ready == 0 || stat_limit_hits == 0) begin
+        stat_skip_ready == 0 || stat_limit_hits == 0 || stat_early_kills == 0 ||
+        stat_stale_masked == 0) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin
