@@ -89,6 +89,14 @@ module nas_lsm_formal (
 
   always @(posedge clk) started_q <= 1'b1;
 
+  // loads allocated in the previous cycle (D1), not yet issue-ok in the LQ
+  reg [LQ_ENTRIES-1:0] alloc_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_prev_q <= '0;
+    else alloc_prev_q <= alloc_bits0 | alloc_bits1;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
@@ -114,6 +122,7 @@ module nas_lsm_formal (
     assume ((alloc_bits1 & valid_q) == '0);
     assume ((alloc_bits0 & alloc_bits1) == '0);
     assume ((lq_issue_ok & ~valid_q) == '0);
+    assume ((lq_issue_ok & alloc_prev_q) == '0);
   end
 
   // ===========================================================================
@@ -192,6 +201,10 @@ module nas_lsm_formal (
   reg [LQ_ENTRIES*LQ_ENTRIES-1:0] older_prev_q;
   reg [LQ_ENTRIES-1:0]            valid_prev_q;
   reg [LQ_ENTRIES-1:0]            new_q;
+  reg [LQ_ENTRIES-1:0]            new_bits0_q;
+  reg [LQ_ENTRIES-1:0]            new_prev_q;
+  reg [TID_W-1:0]                 new_thread0_q;
+  reg [TID_W-1:0]                 new_thread1_q;
   reg [LQ_ENTRIES*LQ_ENTRIES-1:0] new_row_q;
   reg [LQ_ENTRIES*WAIT_W-1:0]     waited_q;
 
@@ -204,6 +217,10 @@ module nas_lsm_formal (
       older_prev_q     <= '0;
       valid_prev_q     <= '0;
       new_q            <= '0;
+      new_bits0_q      <= '0;
+      new_prev_q       <= '0;
+      new_thread0_q    <= '0;
+      new_thread1_q    <= '0;
       new_row_q        <= '0;
       waited_q         <= '0;
     end else begin
@@ -217,13 +234,16 @@ module nas_lsm_formal (
       older_prev_q     <= lsm_older;
       valid_prev_q     <= valid_q;
       new_q            <= alloc_bits0 | alloc_bits1;
+      new_bits0_q      <= alloc_bits0;
+      new_prev_q       <= new_q;
+      new_thread0_q    <= thread0;
+      new_thread1_q    <= thread1;
+      // A new row is built in the cycle after allocation (D1) from the loads
+      // valid then, less the new group, and is read from the cycle after.
       for (int e = 0; e < LQ_ENTRIES; e++) begin
-        if (alloc_bits0[e]) begin
-          new_row_q[e*LQ_ENTRIES+:LQ_ENTRIES] <= valid_q & (thread_q ^ {LQ_ENTRIES{~thread0}});
-        end
-        if (alloc_bits1[e]) begin
-          new_row_q[e*LQ_ENTRIES+:LQ_ENTRIES] <= (valid_q & (thread_q ^ {LQ_ENTRIES{~thread1}})) |
-              ((thread0 == thread1) ? alloc_bits0 : '0);
+        if (new_q[e]) begin
+          new_row_q[e*LQ_ENTRIES+:LQ_ENTRIES] <= valid_q & ~new_q & (thread_q ^ {LQ_ENTRIES{~thread_q[e]}}) |
+              ((new_bits0_q[e] || new_thread0_q != new_thread1_q) ? '0 : new_bits0_q);
         end
         if (oldest[e] && !selected[e]) begin
           if (waited_q[e*WAIT_W+:WAIT_W] != '1) waited_q[e*WAIT_W+:WAIT_W] <= waited_q[e*WAIT_W+:WAIT_W] + 1'b1;
@@ -248,9 +268,10 @@ module nas_lsm_formal (
       if (rst_n) begin
         a_older_valid : assert ((row & ~valid_q) == '0);
         a_older_irreflexive : assert (!row[i]);
-        if (new_q[i]) begin
+        if (new_prev_q[i]) begin
           a_age_alloc_row : assert (row == (new_row_q[i*LQ_ENTRIES+:LQ_ENTRIES] & valid_q));
         end
+        a_age_new_column : assert ((row & new_q) == '0);
       end
     end
 
@@ -259,16 +280,16 @@ module nas_lsm_formal (
 
       always @(*) begin
         if (rst_n) begin
-          if (i != j && both_valid && thread_q[i] == thread_q[j]) begin
+          if (i != j && both_valid && thread_q[i] == thread_q[j] && !new_q[i] && !new_q[j]) begin
             a_age_total : assert (row[j] != lsm_older[j*LQ_ENTRIES+i]);
           end
-          if (both_valid && thread_q[i] != thread_q[j]) begin
+          if (both_valid && thread_q[i] != thread_q[j] && !new_q[i]) begin
             a_age_threads : assert (!row[j]);
           end
-          if (both_valid && valid_prev_q[i] && valid_prev_q[j]) begin
+          if (both_valid && valid_prev_q[i] && valid_prev_q[j] && !new_prev_q[i] && !new_prev_q[j]) begin
             a_age_stable : assert (row[j] == older_prev_q[i*LQ_ENTRIES+j]);
           end
-          if (row[j]) begin
+          if (row[j] && !new_q[i]) begin
             a_age_transitive : assert ((lsm_older[j*LQ_ENTRIES+:LQ_ENTRIES] & ~row) == '0);
           end
         end

@@ -261,8 +261,13 @@ module nas_lsm_age_sva (
   // Rows due after an allocation, and the previous cycle
   // ===========================================================================
   // A new load is younger than every valid load of its thread, and slot 1 is
-  // younger than slot 0 of the same thread.
+  // younger than slot 0 of the same thread. The row is written in the cycle
+  // after allocation (new_q) from the loads valid then, less the new group,
+  // and is read from the next cycle (new_prev_q).
   logic [LQ_ENTRIES-1:0]            new_q;
+  logic [LQ_ENTRIES-1:0]            new_prev_q;
+  logic [LQ_ENTRIES-1:0]            new_slot0_q;
+  logic                             new_same_q;
   logic [LQ_ENTRIES*LQ_ENTRIES-1:0] new_row_q;
   logic [LQ_ENTRIES-1:0]            valid_prev_q;
   logic [LQ_ENTRIES*LQ_ENTRIES-1:0] older_prev_q;
@@ -270,25 +275,33 @@ module nas_lsm_age_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_q        <= '0;
+      new_prev_q   <= '0;
+      new_slot0_q  <= '0;
+      new_same_q   <= 1'b0;
       new_row_q    <= '0;
       valid_prev_q <= '0;
       older_prev_q <= '0;
     end else begin
       new_q        <= '0;
+      new_slot0_q  <= '0;
+      new_prev_q   <= new_q;
+      new_same_q   <= alloc_lq_wr_d0[0] && disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W];
       valid_prev_q <= lq_valid;
       older_prev_q <= lsm_older;
       for (int s = 0; s < DISP_SLOTS; s++) begin
         if (alloc_lq_wr_d0[s]) begin
-          automatic int          idx    = int'(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W]);
+          new_q[int'(alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W])] <= 1'b1;
+          if (s == 0) new_slot0_q[int'(alloc_lq_idx_d0[0+:LQ_IDX_W])] <= 1'b1;
+        end
+      end
+      for (int e = 0; e < loop_entries; e++) begin
+        if (new_q[e]) begin
           automatic logic [LQ_ENTRIES-1:0] row = '0;
           for (int j = 0; j < loop_entries; j++) begin
-            row[j] = lq_valid[j] && lq_thread[j] == disp_thread[s*TID_W+:TID_W];
+            row[j] = lq_valid[j] && !new_q[j] && lq_thread[j] == lq_thread[e];
           end
-          if (s == 1 && alloc_lq_wr_d0[0] && disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W]) begin
-            row[int'(alloc_lq_idx_d0[0+:LQ_IDX_W])] = 1'b1;
-          end
-          new_q[idx]                              <= 1'b1;
-          new_row_q[idx*LQ_ENTRIES+:LQ_ENTRIES] <= row;
+          if (!new_slot0_q[e] && new_same_q) row = row | new_slot0_q;
+          new_row_q[e*LQ_ENTRIES+:LQ_ENTRIES] <= row;
         end
       end
     end
@@ -308,19 +321,19 @@ module nas_lsm_age_sva (
     for (int i = 0; i < loop_entries; i++) begin
       // every load older than an older load is older too
       for (int j = 0; j < loop_entries; j++) begin
-        if (lsm_older[i*LQ_ENTRIES+j] &&
+        if (lsm_older[i*LQ_ENTRIES+j] && !new_q[i] &&
             (lsm_older[j*LQ_ENTRIES+:LQ_ENTRIES] & ~lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES]) != '0) begin
           transitive_error = 1'b1;
         end
       end
-      if (new_q[i] &&
+      if (new_prev_q[i] &&
           lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] != (new_row_q[i*LQ_ENTRIES+:LQ_ENTRIES] & lq_valid)) begin
         alloc_row_error = 1'b1;
       end
       // two loads keep their order while both stay valid
-      if (valid_prev_q[i] && lq_valid[i] &&
+      if (valid_prev_q[i] && lq_valid[i] && !new_prev_q[i] &&
           ((lsm_older[i*LQ_ENTRIES+:LQ_ENTRIES] ^ older_prev_q[i*LQ_ENTRIES+:LQ_ENTRIES]) &
-           valid_prev_q & lq_valid) != '0) begin
+           valid_prev_q & lq_valid & ~new_prev_q) != '0) begin
         stable_error = 1'b1;
       end
     end
