@@ -68,7 +68,7 @@ illegal-instruction trap, as `doc/interface.rst` Section 7 states.
 The test command, run by `.ci/run`, is:
 
 ```
-make lint test elab coverage mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the RTL and testbench file
