@@ -102,9 +102,9 @@ Port                     Dir  Width    Meaning
 ``disp_signed``          in   2x1      Load value is sign-extended
 ``disp_pc``              in   2x64     PC of the op
 ``disp_rob_tag``         in   2x8      ROB tag of the op
-``disp_amo_op``          in   2x4      AMO operation (unused in this release)
-``disp_aq``              in   2x1      Acquire bit (unused)
-``disp_rl``              in   2x1      Release bit (unused)
+``disp_amo_op``          in   2x4      AMO operation
+``disp_aq``              in   2x1      Acquire bit of LR, SC and AMO
+``disp_rl``              in   2x1      Release bit of LR, SC and AMO
 ``disp_fence_pred``      in   2x4      FENCE predecessor set {I,O,R,W}
 ``disp_fence_succ``      in   2x4      FENCE successor set {I,O,R,W}
 ``disp_ready``           out  2x1      Per thread: ops of the thread are
@@ -150,8 +150,12 @@ depend on ready rising at a given time.
 
 ``disp_resp_valid[s]`` is high in the cycle after slot ``s`` was accepted.
 For a load it carries the LQ index, for a store the SQ index. The index is
-used on the operand ports. LR, SC, AMO and FENCE ops take no queue entry in
-this release and their index fields are zero.
+used on the operand ports. An LR takes an LQ entry and counts as a load for
+``disp_lq_room``. An SC or AMO takes an SQ entry and counts as a store for
+``disp_sq_room``. A FENCE takes no queue entry and its index fields are
+zero. LR, SC and AMO have size 2 (word) or 3 (doubleword). Each thread has
+two FENCE trackers, and ``disp_ready[t]`` is low while both trackers of
+thread ``t`` are busy.
 
 4.2 Load operands
 -----------------
@@ -220,16 +224,16 @@ Port               Dir  Width    Meaning
 ``wb_cause``       out  2x4      Trap cause
 =================  ===  =======  ============================================
 
-A load is complete when it writes back. The value written back is final
+An LR writes back on this port like a load, its trap included. A load is
+complete when it writes back. The value written back is final
 unless the block later requests an ordering flush for the load, in which case
 the ROB flushes it and the load executes again.
 
 4.5 Completion
 --------------
 
-The completion port reports stores, their traps, and in this release the
-illegal-instruction traps of LR, SC, AMO and FENCE. There is no
-backpressure. Ops wait in the block until the port is free.
+The completion port reports stores, SC, AMO and FENCE, and their traps.
+There is no backpressure. Ops wait in the block until the port is free.
 
 =================  ===  =====  ==============================================
 Port               Dir  Width  Meaning
@@ -239,7 +243,10 @@ Port               Dir  Width  Meaning
 ``cmpl_rob_tag``   out  8      ROB tag
 ``cmpl_trap``      out  1      The op traps
 ``cmpl_cause``     out  4      Trap cause
-``cmpl_data``      out  64     Result (zero for stores and traps)
+``cmpl_data``      out  64     Result: 0 for an SC that succeeded and 1
+                                for one that failed, the old memory value
+                                for an AMO (sign-extended from 32 bits for
+                                a word), zero otherwise
 =================  ===  =====  ==============================================
 
 A store is reported once its address and data are present and its
@@ -266,10 +273,11 @@ Port               Dir  Width  Meaning
 The ROB commits memory ops of each thread in program order, at most two per
 cycle and at most one store per cycle. A commit slot names the thread's
 oldest uncommitted memory op. If both slots name one thread, slot 0 is the
-older. A load may be committed only after its writeback, and a store only
-after its completion. Committing a FENCE, or an op the block answered with a
-trap, is not allowed. ``head_valid`` and ``head_rob_tag`` are unused in this
-release.
+older. A load or LR may be committed only after its writeback, and a store,
+SC, AMO or FENCE only after its completion. Committing an op the block
+answered with a trap is not allowed. ``head_valid`` and ``head_rob_tag`` name
+the oldest uncommitted op of each thread, which LR, SC and AMO wait for
+(Section 7).
 
 A flush removes every uncommitted op of the thread whose ROB tag equals the
 flush tag or is younger. Flushed ops produce no writeback, completion or
@@ -317,7 +325,7 @@ Port                   Dir  Width   Meaning
 ``l1ld_req_addr``      out  2x56    Physical address of the 8-byte word, bits
                                     2 to 0 zero
 ``l1ld_req_thread``    out  2x1     Thread of the load
-``l1ld_req_lock``      out  2x1     Locked load (zero in this release)
+``l1ld_req_lock``      out  2x1     Locked load of an AMO
 ``l1ld_resp_valid``    in   2       Response, exactly two cycles after each
                                     request
 ``l1ld_resp_status``   in   2x2     0 hit, 1 miss, 2 replay
@@ -356,8 +364,8 @@ Port                   Dir  Width  Meaning
 ``l1dr_req_valid``     out  1      Drain request
 ``l1dr_req_ready``     in   1      The L1 accepts the request
 ``l1dr_req_thread``    out  1      Thread of the store
-``l1dr_req_kind``      out  2      0 store, 1 SC, 2 unlocking write (only 0
-                                   in this release)
+``l1dr_req_kind``      out  2      0 store, 1 SC, 2 unlocking write of an
+                                   AMO
 ``l1dr_req_addr``      out  56     Physical address of the 8-byte word, bits
                                    2 to 0 zero
 ``l1dr_req_data``      out  64     Data in byte lanes of the word
@@ -565,13 +573,88 @@ new ``EPOCH_INTERVAL`` is compared with the elapsed cycles from the second
 cycle after the write is accepted. The C header
 ``include/nas_lsu_regs.h`` gives the same map.
 
-7. Not implemented in this release
-==================================
+7. Atomics and fences
+=====================
 
-LR, SC, AMO and FENCE ops are accepted at dispatch, take no queue entry, and
-are answered on the completion port with cause 2 (illegal instruction). The
-ports that serve them (``head_*``, ``l1ld_req_lock``, drain kinds 1 and 2,
-``cmpl_data``) are final.
+7.1 LR and SC
+-------------
+
+An LR executes once it is the oldest uncommitted op of its thread on the
+head ports and every older store of the thread has drained. It reads the L1
+like a load, writes back on the load writeback port, and sets the thread's
+reservation on the 8-byte granule of its address in the cycle of its L1
+request. An LR with ``aq`` set is written back before any younger load of
+its thread is selected.
+
+An SC executes once it is at the head, its address and data are present and
+every older store of the thread has drained. It is sent on the drain port
+with kind 1 only in a cycle in which the thread's reservation is valid and
+holds the SC's granule, and it succeeds exactly when that drain is acked. A
+miss or retry makes it check the reservation again: if the reservation is
+still valid the SC is sent again (after the fill for a miss), otherwise it
+fails without being sent. An SC that finds no valid reservation at the start
+fails without being sent. The SC is then reported on the completion port
+with ``cmpl_data`` 0 for success or 1 for failure, and clears the
+reservation. The L1 never answers later drains of the thread with retry
+because an SC was refused, and the thread's later stores drain normally. No
+load takes its value from an SC. A load whose predicted store is an SC waits
+until the SC has drained or failed, then executes again and reads the L1.
+An SC with ``aq`` set is reported before any younger load of its thread is
+selected.
+
+The reservation of a thread is cleared in the cycle in which the other
+thread's drain (any kind) to the same granule is accepted, or in which the
+line is invalidated. A clear beats a set in the same cycle. Clears after an
+SC's drain is accepted do not change its outcome.
+
+7.2 AMO
+-------
+
+An AMO executes once it is at the head, its address and data are present and
+every older store of the thread has drained. It reads the word with a
+locked load (``l1ld_req_lock`` high) on an L1 load port, retrying after a
+miss or replay as a load does. From the locked hit until its unlocking drain
+(kind 2) is accepted, the L1 defers invalidations of the line, and the block
+sends no other drain. The new value is the AMO operation applied to the old
+value and the store data, in the AMO's size, and the unlocking drain writes
+it. The L1 acks every unlocking drain. The old value, sign-extended from 32
+bits for a word, is reported on the completion port. No load of the thread
+younger than the AMO is selected before the unlocking drain is accepted.
+
+=======  ========  ===============================================
+Code     Name      New value
+=======  ========  ===============================================
+0        SWAP      Store data
+1        ADD       Old value plus store data
+2        AND       Bitwise and
+3        OR        Bitwise or
+4        XOR       Bitwise exclusive or
+5        MIN       Signed minimum
+6        MAX       Signed maximum
+7        MINU      Unsigned minimum
+8        MAXU      Unsigned maximum
+=======  ========  ===============================================
+
+7.3 Flushes and traps
+---------------------
+
+While an AMO or SC of a thread is at the head, the ROB sends no flush of that
+op or older for that thread until the op has completed and been committed,
+except for the op's own trap. A misaligned LR, SC or AMO traps with cause 6
+(store or AMO misaligned) before any L1 access, an LR on the writeback port
+and an SC or AMO on the completion port. An address beyond the physical
+range traps as for loads and stores.
+
+7.4 FENCE
+---------
+
+A FENCE is reported on the completion port without waiting, and orders the
+ops of its own thread only. A load younger than the FENCE, with R in the
+successor set, is not selected before every older load of the thread has
+fixed its value, when R is in the predecessor set, and every older store of
+the thread has drained, when W is in the predecessor set. Stores drain after
+commit and in program order, so W in the successor set needs nothing more.
+FENCE.TSO is treated as RW,RW, and the I and O bits count as R and W.
 
 8. Observation points
 =====================
@@ -594,27 +677,3 @@ Net                       Width  Meaning
                                  pipe ``p`` compares a load's second
                                  predicted store
 ========================  =====  ============================================
-
-9. Rules for atomics
-====================
-
-The atomics are not built in this release. The following rules are settled
-so that their neighbours can be built to them.
-
-1. An SC drain is sent with ``l1dr_req_kind`` 1. The L1 never answers later
-   drains of the thread with retry because an SC was refused. An SC that is
-   refused and then finds its reservation gone fails without being sent
-   again, and the thread's later stores drain normally.
-2. A load younger than an LR with ``aq`` set does not issue before the LR has
-   fixed its value. A load younger than an SC with ``aq`` set does not issue
-   before the SC has finished.
-3. While an AMO or SC of a thread is at the ROB head, the ROB sends no flush
-   of that op or older for that thread until the op has completed and been
-   committed, except for the op's own trap.
-4. The reservation of a thread is set in the cycle of its LR's L1 request and
-   cleared in the cycle in which the other thread's drain to the same 8-byte
-   granule is accepted, or its line is invalidated. A clear beats a set in
-   the same cycle.
-5. No load takes its value from an SC. A load whose predicted store is an SC
-   waits until the SC has drained or failed, then executes again and reads
-   the L1.
