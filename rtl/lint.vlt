@@ -60,6 +60,8 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'EPOCH_CNT_W
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SEARCH_AHEAD'"               // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FILTER_*'"                   // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REPLAY_*'"                   // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HOLD_*'"                     // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'EXEC_*'"                     // shared include name
 
 // -----------------------------------------------------------------------------
 // Testbench
@@ -71,13 +73,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/nas_tb_*.svh"  // class members are read 
 lint_off -rule SYNCASYNCNET -file "*rtl/nas_rst_sync.v" -match "*u_rst_sync.stage2_q*"  // the bound checkers read the reset only in disable iff, which lint counts as a synchronous use
 
 // -----------------------------------------------------------------------------
-// Inputs kept for later functions
+// Names read only by checkers
 // -----------------------------------------------------------------------------
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_amo_op'"      // AMO sequencing is not built in this release, the port is final
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_aq'"          // LR/SC and AMO ordering bits, not built in this release
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_rl'"          // LR/SC and AMO ordering bits, not built in this release
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'disp_fence_*'"     // FENCE trackers are not built in this release
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'head_*'"           // atomics execute at the ROB head, not built in this release
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'l1inv_*'"          // reservation clear on invalidation, not built in this release
 lint_off -rule UNUSEDPARAM -file "*rtl/nas_ldpipe.v" -match "Parameter is not used: 'PIPE_ID'"     // read only by the bound checker, which checks the grant parity of its pipe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'exec_active'"      // read only by the bound checker, which checks that no flush removes a started SC or AMO
 lint_off -rule DECLFILENAME -file "*dv/nas_tb_*.svh"  // each testbench include file holds several small classes of one model, named by their role rather than by the file

@@ -176,8 +176,8 @@ module nas_alloc (
 
       assign slot_thread        = disp_thread[slot*TID_W+:TID_W];
       assign kind               = disp_kind[slot*KIND_W+:KIND_W];
-      assign slot_load[slot]    = (kind == KIND_LOAD);
-      assign slot_store[slot]   = (kind == KIND_STORE);
+      assign slot_load[slot]    = (kind == KIND_LOAD) | (kind == KIND_LR);
+      assign slot_store[slot]   = (kind == KIND_STORE) | (kind == KIND_SC) | (kind == KIND_AMO);
       assign slot_flushed[slot] = flush_valid & (flush_thread == slot_thread);
       assign slot_accept[slot]  = disp_valid[slot] & disp_ready[slot_thread] & ~slot_flushed[slot];
       assign slot_lq_wr[slot]   = slot_accept[slot] & slot_load[slot];

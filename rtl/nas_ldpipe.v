@@ -41,6 +41,8 @@ module nas_ldpipe (
     sq_fp_searched_c2,
     sq_filt_cnt_c2,
     sq_search_ptr,
+    amo_lq_lr,
+    amo_fp_atomic_c2,
     l1ld_resp_valid,
     l1ld_resp_status,
     l1ld_resp_data,
@@ -134,6 +136,10 @@ module nas_ldpipe (
   input  wire                                sq_fp_searched_c2;
   input  wire [FILTER_CNT_W-1:0]             sq_filt_cnt_c2;
   input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
+
+  // LR entries and an SC or AMO read through the FP
+  input  wire [LQ_ENTRIES-1:0]               amo_lq_lr;
+  input  wire                                amo_fp_atomic_c2;
 
   // L1 load response
   input  wire                                l1ld_resp_valid;
@@ -382,7 +388,8 @@ module nas_ldpipe (
   assign ldp_ag_addr_a2  = a2_addr_q;
   assign ldp_ag_mask_a2  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
   assign ldp_ag_trap_a2  = a2_trap;
-  assign ldp_ag_cause_a2 = a2_misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_FAULT;
+  assign ldp_ag_cause_a2 = !a2_misaligned ? CAUSE_LD_FAULT :
+                           amo_lq_lr[a2_idx_q] ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
 
   // ===========================================================================
   // C1: L1 request and filter read
@@ -488,8 +495,10 @@ module nas_ldpipe (
 
   assign c2_overlap      = |(sq_fp_mask_c2 & c2_mask_q);
   assign c2_covered      = ((c2_mask_q & ~sq_fp_mask_c2) == {MASK_W{1'b0}});
-  assign c2_full_forward = c2_store_match && c2_covered;
-  assign c2_partial      = c2_store_match && c2_overlap && !c2_covered;
+  // An SC or AMO completes only once it has written the L1, so a load never
+  // forwards from it or waits for it and reads the L1 instead.
+  assign c2_full_forward = c2_store_match && c2_covered && !amo_fp_atomic_c2;
+  assign c2_partial      = c2_store_match && c2_overlap && !c2_covered && !amo_fp_atomic_c2;
 
   // searched-store filter
   wire [TAG_W-1:0]                           c2_head_tag;

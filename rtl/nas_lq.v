@@ -69,6 +69,7 @@ module nas_lq (
     lq_rob_tag,
     lq_size,
     lq_flush_kill,
+    lq_bound,
     lq_issue_ok,
     lq_rd_valid_c1,
     lq_rd_idx_c1,
@@ -185,6 +186,7 @@ module nas_lq (
   output wire [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
   output wire [LQ_ENTRIES*SIZE_W-1:0]        lq_size;
   output wire [LQ_ENTRIES-1:0]               lq_flush_kill;
+  output wire [LQ_ENTRIES-1:0]               lq_bound;
   output wire [LQ_ENTRIES-1:0]               lq_issue_ok;
 
   // issue read ports
@@ -590,6 +592,7 @@ module nas_lq (
   assign lq_rob_tag    = entry_rob_tag;
   assign lq_size       = entry_size;
   assign lq_flush_kill = entry_kill;
+  assign lq_bound      = entry_bound;
 
   assign lq_issue_ok = entry_valid & entry_row & entry_ag & ~entry_issued & ~entry_bound &
                        ~entry_miss_wait & ~entry_replay_wait & ~entry_store_wait & ~entry_kill;

@@ -16,6 +16,8 @@ module nas_lsm (
     pred_row_d2,
     sq_valid,
     sq_completed,
+    amo_load_hold,
+    amo_sel_block,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -48,6 +50,8 @@ module nas_lsm (
   input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_row_d2;
   input  wire [SQ_ENTRIES-1:0]               sq_valid;
   input  wire [SQ_ENTRIES-1:0]               sq_completed;
+  input  wire [LQ_ENTRIES-1:0]               amo_load_hold;
+  input  wire [LD_PIPES-1:0]                 amo_sel_block;
 
   output wire [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
   output wire [LD_PIPES-1:0]                 lsm_sel_valid_c0;
@@ -138,7 +142,7 @@ module nas_lsm (
                          row_wr1 ? pred_row_d2[SQ_ENTRIES+:SQ_ENTRIES] : row) & column_keep;
 
       // ready sees this cycle's clears already
-      assign ready[entry] = lq_issue_ok[entry] & ~|(row & column_keep);
+      assign ready[entry] = lq_issue_ok[entry] & ~|(row & column_keep) & ~amo_load_hold[entry];
 
       // age row, never older than itself
       assign age_next = (alloc0 ? age_row0 :
@@ -183,7 +187,7 @@ module nas_lsm (
       for (member = 0; member < PIPE_ENTRIES; member = member + 1) begin : g_member
         localparam INDEX = member * LD_PIPES + pipe;
 
-        assign pipe_ready[member]  = ready[INDEX];
+        assign pipe_ready[member]  = ready[INDEX] & ~amo_sel_block[pipe];
         assign pipe_thread[member] = lq_thread[INDEX];
       end
 

@@ -20,5 +20,10 @@ rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_sq_filter.v
 rtl/nas_sq.v
+rtl/nas_amo_alu.v
+rtl/nas_amo_resv.v
+rtl/nas_amo_fence.v
+rtl/nas_amo_hold.v
+rtl/nas_amo_exec.v
 rtl/nas_amo.v
 rtl/nas_lsu.v

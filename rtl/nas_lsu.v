@@ -272,6 +272,7 @@ module nas_lsu (
   wire [LQ_ENTRIES*ROB_TAG_W-1:0]       lq_rob_tag;
   wire [LQ_ENTRIES*SIZE_W-1:0]          lq_size;
   wire [LQ_ENTRIES-1:0]                 lq_flush_kill;
+  wire [LQ_ENTRIES-1:0]                 lq_bound;
   wire [LQ_ENTRIES-1:0]                 lq_issue_ok;
   wire [LD_PIPES-1:0]                   lq_rd_valid_c1;
   wire [LD_PIPES*LQ_IDX_W-1:0]          lq_rd_idx_c1;
@@ -317,6 +318,10 @@ module nas_lsu (
   wire [LD_PIPES*TAG_W-1:0]             ldp_res_wait_tag_c3;
   wire [LD_PIPES-1:0]                   ldp_sq_cmp_event;
   wire [LD_PIPES-1:0]                   ldp_fwd_event;
+  wire [LD_PIPES-1:0]                   ldp_ld_req_valid;
+  wire [LD_PIPES*PA_W-1:0]              ldp_ld_req_addr;
+  wire [LD_PIPES*TID_W-1:0]             ldp_ld_req_thread;
+  wire [LD_PIPES-1:0]                   ldp_ld_req_lock;
 
   // store queue
   wire [SQ_ENTRIES-1:0]                 sq_valid;
@@ -325,6 +330,11 @@ module nas_lsu (
   wire [SQ_ENTRIES-1:0]                 sq_completed;
   wire [SQ_ENTRIES*ROB_TAG_W-1:0]       sq_rob_tag;
   wire [SQ_ENTRIES-1:0]                 sq_flush_kill;
+  wire [SQ_ENTRIES-1:0]                 sq_committed;
+  wire [SQ_ENTRIES-1:0]                 sq_done;
+  wire [SQ_ENTRIES*WORD_ADDR_W-1:0]     sq_word_addr;
+  wire [SQ_ENTRIES*DATA_W-1:0]          sq_data;
+  wire [SQ_ENTRIES*MASK_W-1:0]          sq_mask;
   wire [LD_PIPES-1:0]                   sq_fp_valid_c2;
   wire [LD_PIPES-1:0]                   sq_fp_thread_c2;
   wire [LD_PIPES*TAG_W-1:0]             sq_fp_tag_c2;
@@ -367,6 +377,13 @@ module nas_lsu (
   wire [MSHR_W-1:0]                     amo_dr_resp_mshr;
   wire                                  amo_sq_cmpl_ready;
   wire [NAS_THREADS-1:0]                amo_disp_ready;
+  wire [LQ_ENTRIES-1:0]                 amo_load_hold;
+  wire [LD_PIPES-1:0]                   amo_sel_block;
+  wire [LQ_ENTRIES-1:0]                 amo_lq_lr;
+  wire [LD_PIPES-1:0]                   amo_fp_atomic_c2;
+  wire [SQ_ENTRIES-1:0]                 amo_sq_atomic;
+  wire [SQ_ENTRIES-1:0]                 amo_sq_performed;
+  wire [LD_PIPES-1:0]                   amo_ld_resp_valid;
 
   // registers
   wire [EPOCH_CNT_W-1:0]                csr_epoch_interval;
@@ -495,6 +512,8 @@ module nas_lsu (
       .pred_row_d2           (pred_row_d2),
       .sq_valid              (sq_valid),
       .sq_completed          (sq_completed),
+      .amo_load_hold         (amo_load_hold),
+      .amo_sel_block         (amo_sel_block),
       .lsm_sel_c0            (lsm_sel_c0),
       .lsm_sel_valid_c0      (lsm_sel_valid_c0),
       .lsm_grant_c1          (lsm_grant_c1),
@@ -572,6 +591,7 @@ module nas_lsu (
       .lq_rob_tag            (lq_rob_tag),
       .lq_size               (lq_size),
       .lq_flush_kill         (lq_flush_kill),
+      .lq_bound              (lq_bound),
       .lq_issue_ok           (lq_issue_ok),
       .lq_rd_valid_c1        (lq_rd_valid_c1),
       .lq_rd_idx_c1          (lq_rd_idx_c1),
@@ -645,14 +665,16 @@ module nas_lsu (
           .sq_fp_searched_c2     (sq_fp_searched_c2[pipe]),
           .sq_filt_cnt_c2        (sq_filt_cnt_c2[pipe*FILTER_CNT_W+:FILTER_CNT_W]),
           .sq_search_ptr         (sq_search_ptr),
-          .l1ld_resp_valid       (l1ld_resp_valid[pipe]),
+          .amo_lq_lr             (amo_lq_lr),
+          .amo_fp_atomic_c2      (amo_fp_atomic_c2[pipe]),
+          .l1ld_resp_valid       (amo_ld_resp_valid[pipe]),
           .l1ld_resp_status      (l1ld_resp_status[pipe*L1_STATUS_W+:L1_STATUS_W]),
           .l1ld_resp_data        (l1ld_resp_data[pipe*DATA_W+:DATA_W]),
           .l1ld_resp_mshr        (l1ld_resp_mshr[pipe*MSHR_W+:MSHR_W]),
-          .l1ld_req_valid        (l1ld_req_valid[pipe]),
-          .l1ld_req_addr         (l1ld_req_addr[pipe*PA_W+:PA_W]),
-          .l1ld_req_thread       (l1ld_req_thread[pipe]),
-          .l1ld_req_lock         (l1ld_req_lock[pipe]),
+          .l1ld_req_valid        (ldp_ld_req_valid[pipe]),
+          .l1ld_req_addr         (ldp_ld_req_addr[pipe*PA_W+:PA_W]),
+          .l1ld_req_thread       (ldp_ld_req_thread[pipe]),
+          .l1ld_req_lock         (ldp_ld_req_lock[pipe]),
           .ldp_ag_wr_a2          (ldp_ag_wr_a2[pipe]),
           .ldp_ag_idx_a2         (ldp_ag_idx_a2[pipe*LQ_IDX_W+:LQ_IDX_W]),
           .ldp_ag_addr_a2        (ldp_ag_addr_a2[pipe*PA_W+:PA_W]),
@@ -727,12 +749,19 @@ module nas_lsu (
       .l1fill_valid          (l1fill_valid),
       .l1fill_mshr           (l1fill_mshr),
       .amo_sq_cmpl_ready     (amo_sq_cmpl_ready),
+      .amo_sq_atomic         (amo_sq_atomic),
+      .amo_sq_performed      (amo_sq_performed),
       .sq_valid              (sq_valid),
       .sq_thread             (sq_thread),
       .sq_tag                (sq_tag),
       .sq_completed          (sq_completed),
       .sq_rob_tag            (sq_rob_tag),
       .sq_flush_kill         (sq_flush_kill),
+      .sq_committed          (sq_committed),
+      .sq_done               (sq_done),
+      .sq_word_addr          (sq_word_addr),
+      .sq_data               (sq_data),
+      .sq_mask               (sq_mask),
       .sq_fp_valid_c2        (sq_fp_valid_c2),
       .sq_fp_thread_c2       (sq_fp_thread_c2),
       .sq_fp_tag_c2          (sq_fp_tag_c2),
@@ -784,13 +813,52 @@ module nas_lsu (
       .disp_fence_pred       (disp_fence_pred),
       .disp_fence_succ       (disp_fence_succ),
       .alloc_accept_d0       (alloc_accept_d0),
+      .alloc_lq_wr_d0        (alloc_lq_wr_d0),
+      .alloc_lq_idx_d0       (alloc_lq_idx_d0),
+      .alloc_sq_wr_d0        (alloc_sq_wr_d0),
+      .alloc_sq_idx_d0       (alloc_sq_idx_d0),
+      .alloc_store_tag_d0    (alloc_store_tag_d0),
+      .alloc_sq_head_tag     (alloc_sq_head_tag),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .cmt_valid             (cmt_valid),
+      .cmt_thread            (cmt_thread),
+      .cmt_rob_tag           (cmt_rob_tag),
       .head_valid            (head_valid),
       .head_rob_tag          (head_rob_tag),
       .l1inv_valid           (l1inv_valid),
       .l1inv_line            (l1inv_line),
+      .l1fill_valid          (l1fill_valid),
+      .l1fill_mshr           (l1fill_mshr),
+      .lq_valid              (lq_valid),
+      .lq_thread             (lq_thread),
+      .lq_rob_tag            (lq_rob_tag),
+      .lq_flush_kill         (lq_flush_kill),
+      .lq_bound              (lq_bound),
+      .lq_rd_valid_c1        (lq_rd_valid_c1),
+      .lq_rd_idx_c1          (lq_rd_idx_c1),
+      .ldp_fp_c2             (ldp_fp_c2),
+      .ldp_res_valid_c3      (ldp_res_valid_c3),
+      .ldp_res_idx_c3        (ldp_res_idx_c3),
+      .ldp_res_kind_c3       (ldp_res_kind_c3),
+      .ldp_ld_req_valid      (ldp_ld_req_valid),
+      .ldp_ld_req_addr       (ldp_ld_req_addr),
+      .ldp_ld_req_thread     (ldp_ld_req_thread),
+      .ldp_ld_req_lock       (ldp_ld_req_lock),
+      .l1ld_resp_valid       (l1ld_resp_valid),
+      .l1ld_resp0_status     (l1ld_resp_status[0+:L1_STATUS_W]),
+      .l1ld_resp0_data       (l1ld_resp_data[0+:DATA_W]),
+      .l1ld_resp0_mshr       (l1ld_resp_mshr[0+:MSHR_W]),
+      .sq_valid              (sq_valid),
+      .sq_thread             (sq_thread),
+      .sq_rob_tag            (sq_rob_tag),
+      .sq_committed          (sq_committed),
+      .sq_done               (sq_done),
+      .sq_flush_kill         (sq_flush_kill),
+      .sq_word_addr          (sq_word_addr),
+      .sq_data               (sq_data),
+      .sq_mask               (sq_mask),
       .sq_dr_valid           (sq_dr_valid),
       .sq_dr_thread          (sq_dr_thread),
       .sq_dr_kind            (sq_dr_kind),
@@ -806,6 +874,11 @@ module nas_lsu (
       .l1dr_resp_valid       (l1dr_resp_valid),
       .l1dr_resp_status      (l1dr_resp_status),
       .l1dr_resp_mshr        (l1dr_resp_mshr),
+      .l1ld_req_valid        (l1ld_req_valid),
+      .l1ld_req_addr         (l1ld_req_addr),
+      .l1ld_req_thread       (l1ld_req_thread),
+      .l1ld_req_lock         (l1ld_req_lock),
+      .amo_ld_resp_valid     (amo_ld_resp_valid),
       .l1dr_req_valid        (l1dr_req_valid),
       .l1dr_req_thread       (l1dr_req_thread),
       .l1dr_req_kind         (l1dr_req_kind),
@@ -823,7 +896,13 @@ module nas_lsu (
       .cmpl_trap             (cmpl_trap),
       .cmpl_cause            (cmpl_cause),
       .cmpl_data             (cmpl_data),
-      .amo_disp_ready        (amo_disp_ready)
+      .amo_disp_ready        (amo_disp_ready),
+      .amo_load_hold         (amo_load_hold),
+      .amo_sel_block         (amo_sel_block),
+      .amo_lq_lr             (amo_lq_lr),
+      .amo_fp_atomic_c2      (amo_fp_atomic_c2),
+      .amo_sq_atomic         (amo_sq_atomic),
+      .amo_sq_performed      (amo_sq_performed)
   );
 
 endmodule

@@ -42,12 +42,19 @@ module nas_sq (
     l1fill_valid,
     l1fill_mshr,
     amo_sq_cmpl_ready,
+    amo_sq_atomic,
+    amo_sq_performed,
     sq_valid,
     sq_thread,
     sq_tag,
     sq_completed,
     sq_rob_tag,
     sq_flush_kill,
+    sq_committed,
+    sq_done,
+    sq_word_addr,
+    sq_data,
+    sq_mask,
     sq_fp_valid_c2,
     sq_fp_thread_c2,
     sq_fp_tag_c2,
@@ -149,6 +156,10 @@ module nas_sq (
   input  wire [MSHR_W-1:0]                   l1fill_mshr;
   input  wire                                amo_sq_cmpl_ready;
 
+  // SC and AMO entries, and those the atomics unit has performed
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_atomic;
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_performed;
+
   // per-entry state
   output wire [SQ_ENTRIES-1:0]               sq_valid;
   output wire [SQ_ENTRIES*TID_W-1:0]         sq_thread;
@@ -156,6 +167,11 @@ module nas_sq (
   output wire [SQ_ENTRIES-1:0]               sq_completed;
   output wire [SQ_ENTRIES*ROB_TAG_W-1:0]     sq_rob_tag;
   output wire [SQ_ENTRIES-1:0]               sq_flush_kill;
+  output wire [SQ_ENTRIES-1:0]               sq_committed;
+  output wire [SQ_ENTRIES-1:0]               sq_done;
+  output wire [SQ_ENTRIES*WORD_ADDR_W-1:0]   sq_word_addr;
+  output wire [SQ_ENTRIES*DATA_W-1:0]        sq_data;
+  output wire [SQ_ENTRIES*MASK_W-1:0]        sq_mask;
 
   // forwarding reads
   output wire [LD_PIPES-1:0]                 sq_fp_valid_c2;
@@ -709,7 +725,14 @@ module nas_sq (
   assign sq_thread    = entry_thread;
   assign sq_tag       = entry_tag;
   assign sq_rob_tag   = entry_rob_tag;
-  assign sq_completed = entry_valid & (entry_trap | entry_resolved);
+  // An SC or AMO completes when the atomics unit has performed it, so loads
+  // that predict it wait in the matrix until its write is in the L1.
+  assign sq_completed = entry_valid & (entry_trap | (entry_resolved & (~amo_sq_atomic | amo_sq_performed)));
+  assign sq_committed = entry_committed;
+  assign sq_done      = entry_done;
+  assign sq_word_addr = entry_addr;
+  assign sq_data      = entry_data;
+  assign sq_mask      = entry_mask;
 
   // ===========================================================================
   // Forwarding read ports
@@ -821,6 +844,7 @@ module nas_sq (
       .entry_cause           (entry_cause),
       .entry_done            (entry_done),
       .entry_reported        (entry_reported),
+      .entry_atomic          (amo_sq_atomic),
       .done_set              (done_set),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
@@ -845,6 +869,8 @@ module nas_sq (
       .entry_data        (entry_data),
       .entry_mask        (entry_mask),
       .entry_bucket      (entry_bucket),
+      .entry_atomic      (amo_sq_atomic),
+      .entry_performed   (amo_sq_performed),
       .amo_dr_ready      (amo_dr_ready),
       .amo_dr_resp_valid (amo_dr_resp_valid),
       .amo_dr_resp_status(amo_dr_resp_status),

@@ -12,6 +12,7 @@ module nas_sq_cmpl (
     entry_cause,
     entry_done,
     entry_reported,
+    entry_atomic,
     done_set,
     alloc_flush_f1,
     alloc_flush_thread_f1,
@@ -42,6 +43,7 @@ module nas_sq_cmpl (
   input  wire [SQ_ENTRIES*CAUSE_W-1:0]   entry_cause;
   input  wire [SQ_ENTRIES-1:0]           entry_done;
   input  wire [SQ_ENTRIES-1:0]           entry_reported;
+  input  wire [SQ_ENTRIES-1:0]           entry_atomic;
   input  wire [SQ_ENTRIES-1:0]           done_set;
 
   // flush
@@ -92,7 +94,9 @@ module nas_sq_cmpl (
   genvar e;
   generate
     for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_pending
-      assign pending[e] = entry_valid[e] & ~entry_reported[e] & (entry_trap[e] | entry_done[e] | done_set[e]) &
+      // an SC or AMO reports its result from the atomics unit, only its trap here
+      assign pending[e] = entry_valid[e] & ~entry_reported[e] &
+          (entry_trap[e] | ((entry_done[e] | done_set[e]) & ~entry_atomic[e])) &
           ~(alloc_flush_f1 & (entry_thread[e*TID_W+:TID_W] == alloc_flush_thread_f1));
     end
   endgenerate

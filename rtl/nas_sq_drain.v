@@ -13,6 +13,8 @@ module nas_sq_drain (
     entry_data,
     entry_mask,
     entry_bucket,
+    entry_atomic,
+    entry_performed,
     amo_dr_ready,
     amo_dr_resp_valid,
     amo_dr_resp_status,
@@ -49,6 +51,8 @@ module nas_sq_drain (
   input  wire [SQ_ENTRIES*DATA_W-1:0]      entry_data;
   input  wire [SQ_ENTRIES*MASK_W-1:0]      entry_mask;
   input  wire [SQ_ENTRIES*FILTER_IDX_W-1:0] entry_bucket;
+  input  wire [SQ_ENTRIES-1:0]             entry_atomic;
+  input  wire [SQ_ENTRIES-1:0]             entry_performed;
 
   // drain port
   input  wire                              amo_dr_ready;
@@ -78,6 +82,7 @@ module nas_sq_drain (
   reg  [SQ_ENTRIES-1:0]    offer_sel_q;
   reg  [TID_W-1:0]         offer_thread_q;
   reg                      offer_epoch_q;
+  reg                      offer_skip_q;
 
   // Responses come two cycles after acceptance, so two stages track them.
   reg                      flight1_valid_q;
@@ -85,17 +90,21 @@ module nas_sq_drain (
   reg  [SQ_IDX_W-1:0]      flight1_idx_q;
   reg                      flight1_epoch_q;
   reg  [FILTER_IDX_W-1:0]  flight1_bucket_q;
+  reg                      flight1_skip_q;
 
   reg                      flight2_valid_q;
   reg  [TID_W-1:0]         flight2_thread_q;
   reg  [SQ_IDX_W-1:0]      flight2_idx_q;
   reg                      flight2_epoch_q;
   reg  [FILTER_IDX_W-1:0]  flight2_bucket_q;
+  reg                      flight2_skip_q;
 
   reg                      last_grant_q;
 
-  wire                     accept = offer_valid_q & amo_dr_ready;
-  wire                     offer_load = ~offer_valid_q | amo_dr_ready;
+  // An SC or AMO has already written the L1 when it commits, so its turn
+  // on the port passes without a request and ends as an ack.
+  wire                     accept = offer_valid_q & (offer_skip_q | amo_dr_ready);
+  wire                     offer_load = ~offer_valid_q | accept;
 
   // ===========================================================================
   // Offer payload
@@ -124,7 +133,7 @@ module nas_sq_drain (
     end
   end
 
-  assign sq_dr_valid  = offer_valid_q;
+  assign sq_dr_valid  = offer_valid_q & ~offer_skip_q;
   assign sq_dr_thread = offer_thread_q;
   assign sq_dr_kind   = DRAIN_STORE;
   assign sq_dr_addr   = {offer_addr, {WORD_OFS_W{1'b0}}};
@@ -137,9 +146,11 @@ module nas_sq_drain (
   // A response to a drain sent before the thread's last rewind carries the
   // old epoch and is ignored. The L1 retries such drains.
   wire [NAS_THREADS-1:0]   epoch;
-  wire                     resp_live = amo_dr_resp_valid & flight2_valid_q &
+  wire                     resp_live = amo_dr_resp_valid & flight2_valid_q & ~flight2_skip_q &
       (flight2_epoch_q == epoch[flight2_thread_q]);
-  wire                     resp_ack  = resp_live & (amo_dr_resp_status == DR_RESP_ACK);
+  wire                     skip_ack  = flight2_valid_q & flight2_skip_q &
+      (flight2_epoch_q == epoch[flight2_thread_q]);
+  wire                     resp_ack  = (resp_live & (amo_dr_resp_status == DR_RESP_ACK)) | skip_ack;
   wire                     resp_miss = resp_live & (amo_dr_resp_status == DR_RESP_MISS);
   wire                     resp_refuse = resp_live & (amo_dr_resp_status != DR_RESP_ACK);
 
@@ -176,7 +187,7 @@ module nas_sq_drain (
       always @(*) begin : p_match
         integer e;
         for (e = 0; e < SQ_ENTRIES; e = e + 1) begin
-          match[e] = entry_valid[e] & entry_committed[e] &
+          match[e] = entry_valid[e] & entry_committed[e] & (~entry_atomic[e] | entry_performed[e]) &
               (entry_thread[e*TID_W+:TID_W] == THREAD_ID) &
               (entry_tag[e*TAG_W+:TAG_W] == send_ptr_q);
         end
@@ -232,6 +243,7 @@ module nas_sq_drain (
       offer_sel_q    <= {SQ_ENTRIES{1'b0}};
       offer_thread_q <= {TID_W{1'b0}};
       offer_epoch_q  <= 1'b0;
+      offer_skip_q   <= 1'b0;
     end else if (offer_load) begin
       offer_valid_q <= grant_valid;
       if (grant_valid) begin
@@ -239,6 +251,7 @@ module nas_sq_drain (
         offer_sel_q    <= candidate[grant_thread*SQ_ENTRIES+:SQ_ENTRIES];
         offer_thread_q <= grant_thread;
         offer_epoch_q  <= epoch[grant_thread];
+        offer_skip_q   <= |(candidate[grant_thread*SQ_ENTRIES+:SQ_ENTRIES] & entry_atomic);
       end
     end
   end
@@ -253,22 +266,26 @@ module nas_sq_drain (
       flight1_idx_q    <= {SQ_IDX_W{1'b0}};
       flight1_epoch_q  <= 1'b0;
       flight1_bucket_q <= {FILTER_IDX_W{1'b0}};
+      flight1_skip_q   <= 1'b0;
       flight2_valid_q  <= 1'b0;
       flight2_thread_q <= {TID_W{1'b0}};
       flight2_idx_q    <= {SQ_IDX_W{1'b0}};
       flight2_epoch_q  <= 1'b0;
       flight2_bucket_q <= {FILTER_IDX_W{1'b0}};
+      flight2_skip_q   <= 1'b0;
     end else begin
       flight1_valid_q  <= accept;
       flight1_thread_q <= offer_thread_q;
       flight1_idx_q    <= offer_idx;
       flight1_epoch_q  <= offer_epoch_q;
       flight1_bucket_q <= offer_bucket;
+      flight1_skip_q   <= offer_skip_q;
       flight2_valid_q  <= flight1_valid_q;
       flight2_thread_q <= flight1_thread_q;
       flight2_idx_q    <= flight1_idx_q;
       flight2_epoch_q  <= flight1_epoch_q;
       flight2_bucket_q <= flight1_bucket_q;
+      flight2_skip_q   <= flight1_skip_q;
     end
   end
 

@@ -1,30 +1,35 @@
 // =============================================================================
-// nas_amo_sva.sv : drain and completion port assertions
+// nas_amo_sva.sv : atomics, fences and port assertions
 // =============================================================================
 
+// =============================================================================
+// Unit ports, drain lock and completion
+// =============================================================================
 module nas_amo_sva (
     clk,
     rst_n,
-    disp_thread,
     alloc_accept_d0,
+    disp_thread,
     alloc_flush_f1,
     alloc_flush_thread_f1,
     alloc_flush_rob_tag_f1,
-    sq_dr_valid,
-    sq_dr_thread,
-    sq_dr_kind,
-    sq_dr_addr,
-    sq_dr_data,
-    sq_dr_mask,
+    sq_valid,
+    sq_flush_kill,
     sq_cmpl_valid,
     sq_cmpl_thread,
     sq_cmpl_rob_tag,
     sq_cmpl_trap,
     sq_cmpl_cause,
+    ldp_ld_req_valid,
+    ldp_ld_req_lock,
+    l1ld_resp_valid,
+    l1ld_resp0_status,
+    l1ld_req_valid,
+    l1ld_req_lock,
+    amo_ld_resp_valid,
     l1dr_req_ready,
     l1dr_resp_valid,
     l1dr_resp_status,
-    l1dr_resp_mshr,
     l1dr_req_valid,
     l1dr_req_thread,
     l1dr_req_kind,
@@ -33,8 +38,6 @@ module nas_amo_sva (
     l1dr_req_mask,
     amo_dr_ready,
     amo_dr_resp_valid,
-    amo_dr_resp_status,
-    amo_dr_resp_mshr,
     amo_sq_cmpl_ready,
     cmpl_valid,
     cmpl_thread,
@@ -43,49 +46,63 @@ module nas_amo_sva (
     cmpl_cause,
     cmpl_data,
     amo_disp_ready,
+    amo_sel_block,
     run_q,
-    push,
-    push_count,
-    queue_count,
-    queue_live_q,
-    head_live,
-    head_drop,
-    queue_grant,
-    queue_pop,
-    sq_take
+    show_sq,
+    show_amo,
+    held_sq_q,
+    own_flight2_q,
+    lock_flight1_q,
+    lock_flight2_q,
+    entry_atomic,
+    entry_performed,
+    resv_valid,
+    resv_addr,
+    resv_set,
+    exec_sel_block,
+    exec_ld_req_valid,
+    exec_drain_gate,
+    exec_rep_valid,
+    exec_perform,
+    exec_entry,
+    exec_thread,
+    exec_active,
+    sq_take,
+    fence_take,
+    exec_take,
+    fence_rep_valid
 );
 
 `include "nas_params.vh"
 `include "nas_defs.vh"
-
-  localparam integer QUEUE_DEPTH = 4;
-  localparam integer QUEUE_CNT_W = 3;
 
   // ===========================================================================
   // Ports
   // ===========================================================================
   input  logic                                clk;
   input  logic                                rst_n;
-  input  logic [DISP_SLOTS*TID_W-1:0]         disp_thread;
   input  logic [DISP_SLOTS-1:0]               alloc_accept_d0;
+  input  logic [DISP_SLOTS*TID_W-1:0]         disp_thread;
   input  logic                                alloc_flush_f1;
   input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
   input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
-  input  logic                                sq_dr_valid;
-  input  logic [TID_W-1:0]                    sq_dr_thread;
-  input  logic [DRAIN_KIND_W-1:0]             sq_dr_kind;
-  input  logic [PA_W-1:0]                     sq_dr_addr;
-  input  logic [DATA_W-1:0]                   sq_dr_data;
-  input  logic [MASK_W-1:0]                   sq_dr_mask;
+  input  logic [SQ_ENTRIES-1:0]               sq_valid;
+  input  logic [SQ_ENTRIES-1:0]               sq_flush_kill;
   input  logic                                sq_cmpl_valid;
   input  logic [TID_W-1:0]                    sq_cmpl_thread;
   input  logic [ROB_TAG_W-1:0]                sq_cmpl_rob_tag;
   input  logic                                sq_cmpl_trap;
   input  logic [CAUSE_W-1:0]                  sq_cmpl_cause;
+  input  logic [LD_PIPES-1:0]                 ldp_ld_req_valid;
+  input  logic [LD_PIPES-1:0]                 ldp_ld_req_lock;
+  input  logic [LD_PIPES-1:0]                 l1ld_resp_valid;
+  input  logic [L1_STATUS_W-1:0]              l1ld_resp0_status;
+  input  logic [LD_PIPES-1:0]                 l1ld_req_valid;
+  input  logic [LD_PIPES-1:0]                 l1ld_req_lock;
+  input  logic [LD_PIPES-1:0]                 amo_ld_resp_valid;
   input  logic                                l1dr_req_ready;
   input  logic                                l1dr_resp_valid;
   input  logic [L1_STATUS_W-1:0]              l1dr_resp_status;
-  input  logic [MSHR_W-1:0]                   l1dr_resp_mshr;
   input  logic                                l1dr_req_valid;
   input  logic [TID_W-1:0]                    l1dr_req_thread;
   input  logic [DRAIN_KIND_W-1:0]             l1dr_req_kind;
@@ -94,8 +111,6 @@ module nas_amo_sva (
   input  logic [MASK_W-1:0]                   l1dr_req_mask;
   input  logic                                amo_dr_ready;
   input  logic                                amo_dr_resp_valid;
-  input  logic [L1_STATUS_W-1:0]              amo_dr_resp_status;
-  input  logic [MSHR_W-1:0]                   amo_dr_resp_mshr;
   input  logic                                amo_sq_cmpl_ready;
   input  logic                                cmpl_valid;
   input  logic [TID_W-1:0]                    cmpl_thread;
@@ -104,19 +119,34 @@ module nas_amo_sva (
   input  logic [CAUSE_W-1:0]                  cmpl_cause;
   input  logic [DATA_W-1:0]                   cmpl_data;
   input  logic [NAS_THREADS-1:0]              amo_disp_ready;
+  input  logic [LD_PIPES-1:0]                 amo_sel_block;
   input  logic                                run_q;
-  input  logic [DISP_SLOTS-1:0]               push;
-  input  logic [QUEUE_CNT_W-1:0]              push_count;
-  input  logic [QUEUE_CNT_W-1:0]              queue_count;
-  input  logic [QUEUE_DEPTH-1:0]              queue_live_q;
-  input  logic                                head_live;
-  input  logic                                head_drop;
-  input  logic                                queue_grant;
-  input  logic                                queue_pop;
+  input  logic                                show_sq;
+  input  logic                                show_amo;
+  input  logic                                held_sq_q;
+  input  logic                                own_flight2_q;
+  input  logic                                lock_flight1_q;
+  input  logic                                lock_flight2_q;
+  input  logic [SQ_ENTRIES-1:0]               entry_atomic;
+  input  logic [SQ_ENTRIES-1:0]               entry_performed;
+  input  logic [NAS_THREADS-1:0]              resv_valid;
+  input  logic [NAS_THREADS*WORD_ADDR_W-1:0]  resv_addr;
+  input  logic [NAS_THREADS-1:0]              resv_set;
+  input  logic                                exec_sel_block;
+  input  logic                                exec_ld_req_valid;
+  input  logic                                exec_drain_gate;
+  input  logic                                exec_rep_valid;
+  input  logic                                exec_perform;
+  input  logic [SQ_ENTRIES-1:0]               exec_entry;
+  input  logic [TID_W-1:0]                    exec_thread;
+  input  logic                                exec_active;
   input  logic                                sq_take;
+  input  logic                                fence_take;
+  input  logic                                exec_take;
+  input  logic                                fence_rep_valid;
 
   // ---------------------------------------------------------------------------
-  // Flush reference
+  // Helpers
   // ---------------------------------------------------------------------------
   function automatic logic killed(input logic [TID_W-1:0] thread,
                                   input logic [ROB_TAG_W-1:0] rob_tag);
@@ -124,6 +154,16 @@ module nas_amo_sva (
     diff = rob_tag - $sampled(alloc_flush_rob_tag_f1);
     return $sampled(alloc_flush_f1) && (thread == $sampled(alloc_flush_thread_f1)) &&
            !diff[ROB_TAG_W-1];
+  endfunction
+
+  // the reservation of a thread holds the granule of a drain address
+  function automatic logic resv_holds(input logic [TID_W-1:0] thread,
+                                      input logic [WORD_ADDR_W-1:0] word);
+    logic [NAS_THREADS-1:0]             valids;
+    logic [NAS_THREADS*WORD_ADDR_W-1:0] addrs;
+    valids = $sampled(resv_valid);
+    addrs  = $sampled(resv_addr);
+    return valids[thread] && (addrs[thread*WORD_ADDR_W+:WORD_ADDR_W] == word);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -140,36 +180,38 @@ module nas_amo_sva (
   a_quiet_in_reset :
   assert property (@(posedge clk)
                    past_first_edge_q && !rst_n |-> !l1dr_req_valid && !amo_dr_ready && !cmpl_valid &&
-                              !amo_sq_cmpl_ready && amo_disp_ready == '0);
+                              !amo_sq_cmpl_ready && amo_disp_ready == '0 && !exec_ld_req_valid &&
+                              amo_sel_block == '0);
 
   // ---------------------------------------------------------------------------
-  // Drain pass-through
+  // Drain port
   // ---------------------------------------------------------------------------
-  a_drain_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   l1dr_req_valid == (sq_dr_valid && run_q) &&
-                   amo_dr_ready == (l1dr_req_ready && run_q));
+  logic drain_accept;
 
-  a_drain_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   l1dr_req_valid |-> l1dr_req_thread == sq_dr_thread &&
-                                      l1dr_req_kind == sq_dr_kind &&
-                                      l1dr_req_addr == sq_dr_addr &&
-                                      l1dr_req_data == sq_dr_data &&
-                                      l1dr_req_mask == sq_dr_mask);
+  assign drain_accept = l1dr_req_valid && l1dr_req_ready;
 
-  a_drain_response_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   amo_dr_resp_valid == (l1dr_resp_valid && run_q));
-
-  a_drain_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   amo_dr_resp_valid |-> amo_dr_resp_status == l1dr_resp_status &&
-                                         amo_dr_resp_mshr == l1dr_resp_mshr);
+  a_drain_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(show_sq && show_amo));
 
   a_drain_addr_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    l1dr_req_valid |-> l1dr_req_addr[WORD_OFS_W-1:0] == '0);
+
+  a_drain_resp_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1dr_resp_valid |-> $past(drain_accept, 2));
+
+  a_drain_sq_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   show_sq |-> l1dr_req_kind == DRAIN_STORE);
+
+  a_drain_ready_sq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amo_dr_ready |-> show_sq && l1dr_req_ready);
+
+  a_drain_resp_sq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amo_dr_resp_valid |-> l1dr_resp_valid && !own_flight2_q);
 
   // A refused request is held, unless a refusing response rewinds its thread
   a_drain_stable :
@@ -181,86 +223,161 @@ module nas_amo_sva (
                     $stable(l1dr_req_mask)) ||
                    (l1dr_resp_valid && l1dr_resp_status != DR_RESP_ACK));
 
-  a_drain_resp_after_accept :
+  a_held_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   l1dr_resp_valid |-> $past(l1dr_req_valid && l1dr_req_ready, 2));
+                   held_sq_q && $past(sq_valid) != '0 |-> !show_amo);
+
+  // an SC is first shown to the L1 only while its thread holds the granule
+  logic sc_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sc_waiting_q <= 1'b0;
+    else sc_waiting_q <= l1dr_req_valid && !l1dr_req_ready && l1dr_req_kind == DRAIN_SC;
+  end
+
+  a_sc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1dr_req_valid && l1dr_req_kind == DRAIN_SC && !sc_waiting_q |->
+                   resv_holds(l1dr_req_thread, l1dr_req_addr[PA_W-1:WORD_OFS_W]));
+
+  a_atomic_drains_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1dr_req_valid && l1dr_req_kind != DRAIN_STORE |-> show_amo);
 
   // ---------------------------------------------------------------------------
-  // SQ completion offer
+  // Line lock
   // ---------------------------------------------------------------------------
-  a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   sq_cmpl_valid && !amo_sq_cmpl_ready |=>
-                   (sq_cmpl_valid && $stable(sq_cmpl_thread) && $stable(sq_cmpl_rob_tag) &&
-                    $stable(sq_cmpl_trap) && $stable(sq_cmpl_cause)) ||
-                   killed($past(sq_cmpl_thread), $past(sq_cmpl_rob_tag)));
+  // From the locked request until the unlocking drain is accepted, no other
+  // drain is accepted. The request cycle is included, because a drain taken
+  // then would not be seen by the locked read.
+  logic lock_q;
+  logic lock_window;
 
-  a_offer_not_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   sq_cmpl_valid |-> !killed(sq_cmpl_thread, sq_cmpl_rob_tag));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lock_q <= 1'b0;
+    else if (drain_accept && l1dr_req_kind == DRAIN_UNLOCK) lock_q <= 1'b0;
+    else if (lock_flight2_q && l1ld_resp_valid[0] && l1ld_resp0_status == LD_RESP_HIT) lock_q <= 1'b1;
+  end
 
-  a_offer_reported :
+  assign lock_window = lock_q || exec_ld_req_valid || lock_flight1_q || lock_flight2_q;
+
+  a_lock_no_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sq_take |-> cmpl_valid && cmpl_thread == sq_cmpl_thread &&
-                               cmpl_rob_tag == sq_cmpl_rob_tag && cmpl_trap == sq_cmpl_trap &&
-                               cmpl_cause == sq_cmpl_cause);
+                   lock_window && drain_accept |-> l1dr_req_kind == DRAIN_UNLOCK);
+
+  a_unlock_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1dr_req_valid && l1dr_req_kind == DRAIN_UNLOCK |-> lock_q);
+
+  // input assumption: the L1 acks every unlocking drain
+  a_unlock_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_accept && l1dr_req_kind == DRAIN_UNLOCK |->
+                   ##2 l1dr_resp_valid && l1dr_resp_status == DR_RESP_ACK);
+
+  // ---------------------------------------------------------------------------
+  // L1 load port 0
+  // ---------------------------------------------------------------------------
+  a_lock_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_ld_req_valid |-> !ldp_ld_req_valid[0] && l1ld_req_valid[0] && l1ld_req_lock[0]);
+
+  a_lock_only_amo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ld_req_lock == '0 && (l1ld_req_lock[0] == exec_ld_req_valid));
+
+  a_block_before_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_ld_req_valid |-> $past(exec_sel_block));
+
+  a_block_from_exec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amo_sel_block == {{(LD_PIPES - 1) {1'b0}}, exec_sel_block});
+
+  a_lock_resp_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lock_flight2_q |-> !amo_ld_resp_valid[0] && l1ld_resp_valid[0]);
+
+  a_pipe1_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   amo_ld_resp_valid[LD_PIPES-1] == l1ld_resp_valid[LD_PIPES-1] &&
+                   l1ld_req_valid[LD_PIPES-1] == ldp_ld_req_valid[LD_PIPES-1] &&
+                   l1ld_req_lock[LD_PIPES-1] == ldp_ld_req_lock[LD_PIPES-1]);
+
+  // ---------------------------------------------------------------------------
+  // SC and AMO execution
+  // ---------------------------------------------------------------------------
+  a_exec_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_active |-> $onehot(exec_entry));
+
+  // input assumption of the ROB: no flush removes a started SC or AMO
+  a_started_not_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_active |-> (exec_entry & sq_flush_kill) == '0 && (exec_entry & sq_valid) != '0);
+
+  // at most one LR, SC or AMO of a thread executes
+  a_one_atomic_per_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_active |-> !resv_set[exec_thread]);
+
+  a_perform_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_perform |-> (exec_entry & entry_performed) == '0 &&
+                                    (exec_entry & entry_atomic) != '0);
+
+  a_performed_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (entry_performed & sq_valid & ~entry_atomic) == '0);
+
+  a_gate_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exec_ld_req_valid || lock_flight1_q || lock_flight2_q |-> exec_drain_gate);
 
   // ---------------------------------------------------------------------------
   // Completion port
   // ---------------------------------------------------------------------------
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmpl_valid == (sq_take || queue_grant) && !(sq_take && queue_grant));
+                   cmpl_valid == (sq_take || fence_take || exec_take) &&
+                   $onehot0({sq_take, fence_take, exec_take}));
 
-  a_queue_report :
+  a_offer_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queue_grant |-> cmpl_trap && cmpl_cause == CAUSE_ILLEGAL);
+                   sq_take |-> cmpl_valid && cmpl_thread == sq_cmpl_thread &&
+                               cmpl_rob_tag == sq_cmpl_rob_tag && cmpl_trap == sq_cmpl_trap &&
+                               cmpl_cause == sq_cmpl_cause && cmpl_data == '0);
 
-  a_cmpl_data_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid |-> cmpl_data == '0);
+  a_own_no_trap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fence_take || exec_take) |-> !cmpl_trap && cmpl_cause == '0);
+
+  a_fence_data_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fence_take |-> cmpl_data == '0);
 
   a_cmpl_not_flushed :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmpl_valid |-> !killed(cmpl_thread, cmpl_rob_tag));
 
-  // each side waits at most one cycle for the other
+  a_exec_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   run_q && exec_rep_valid |-> exec_take);
+
+  // the SQ and the fences wait at most two cycles for each other
   a_fair_sq :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run_q && sq_cmpl_valid && !amo_sq_cmpl_ready |=> amo_sq_cmpl_ready);
+                   run_q && sq_cmpl_valid && !amo_sq_cmpl_ready |->
+                   ##[1:3] (amo_sq_cmpl_ready || !sq_cmpl_valid));
 
-  a_fair_queue :
+  a_fair_fence :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run_q && head_live && !queue_grant |=> queue_grant || head_drop);
+                   run_q && fence_rep_valid && !fence_take |->
+                   ##[1:3] (fence_take || !fence_rep_valid));
 
   // ---------------------------------------------------------------------------
-  // Queue bounds
+  // Dispatch
   // ---------------------------------------------------------------------------
-  a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
-
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   int'(queue_count) + int'(push_count) - int'(queue_pop) <= QUEUE_DEPTH);
-
-  a_queue_full_no_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   queue_count == QUEUE_CNT_W'(QUEUE_DEPTH) |-> push_count == '0);
-
-  a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
-
-  a_queue_live_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $countones(queue_live_q) <= int'(queue_count));
-
-  a_push_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   push != '0 |-> amo_disp_ready == '1);
-
-  a_ready_threads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   amo_disp_ready == '0 || amo_disp_ready == '1);
-
   // Checks nas_alloc: no op of a thread is accepted in the cycle after its flush
   a_no_accept_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,8 @@ module nas_lsm_sva (
     lq_issue_ok,
     sq_valid,
     sq_completed,
+    amo_load_hold,
+    amo_sel_block,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -33,6 +35,8 @@ module nas_lsm_sva (
   input wire [LQ_ENTRIES-1:0]            lq_issue_ok;
   input wire [SQ_ENTRIES-1:0]            sq_valid;
   input wire [SQ_ENTRIES-1:0]            sq_completed;
+  input wire [LQ_ENTRIES-1:0]            amo_load_hold;
+  input wire [LD_PIPES-1:0]              amo_sel_block;
   input wire [LD_PIPES*LQ_ENTRIES-1:0]   lsm_sel_c0;
   input wire [LD_PIPES-1:0]              lsm_sel_valid_c0;
   input wire [LD_PIPES*LQ_ENTRIES-1:0]   lsm_grant_c1;
@@ -74,7 +78,9 @@ module nas_lsm_sva (
     column_error = 1'b0;
 
     for (int i = 0; i < loop_entries; i++) begin
-      ready_view[i] = lq_issue_ok[i] && (matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0;
+      // a load held by the atomics unit, or on a pipe it blocks, is not ready
+      ready_view[i] = lq_issue_ok[i] && (matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0 &&
+                      !amo_load_hold[i] && !amo_sel_block[i % LD_PIPES];
       if ((matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & ~keep_prev) != '0) column_error = 1'b1;
     end
 

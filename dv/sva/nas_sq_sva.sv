@@ -28,6 +28,7 @@ module nas_sq_sva (
     amo_dr_resp_valid,
     amo_dr_resp_status,
     amo_sq_cmpl_ready,
+    amo_sq_atomic,
     sq_valid,
     sq_thread,
     sq_tag,
@@ -114,6 +115,7 @@ module nas_sq_sva (
   input logic                                  amo_dr_resp_valid;
   input logic [L1_STATUS_W-1:0]                amo_dr_resp_status;
   input logic                                  amo_sq_cmpl_ready;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
   input logic [SQ_ENTRIES-1:0]                 sq_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           sq_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]           sq_tag;
@@ -313,10 +315,12 @@ module nas_sq_sva (
           sq_valid[e] && entry_done[e] |-> entry_searched[e] && entry_resolved[e]);
 
       a_report_after_done : assert property (@(posedge clk) disable iff (!rst_n)
-          sq_valid[e] && entry_reported[e] |-> entry_done[e] || entry_trap[e]);
+          sq_valid[e] && entry_reported[e] |-> (entry_done[e] && !amo_sq_atomic[e]) || entry_trap[e]);
 
+      // an SC or AMO is reported by the atomics unit
       a_commit_after_report : assert property (@(posedge clk) disable iff (!rst_n)
-          sq_valid[e] && entry_committed[e] |-> entry_reported[e] && !entry_trap[e]);
+          sq_valid[e] && entry_committed[e] |->
+          (entry_reported[e] || (amo_sq_atomic[e] && entry_done[e])) && !entry_trap[e]);
     end
   endgenerate
 
@@ -421,7 +425,9 @@ module nas_sq_sva (
   // ===========================================================================
   a_commit_oldest : assert property (@(posedge clk) disable iff (!rst_n)
       alloc_sq_commit |-> sq_valid[alloc_sq_commit_idx] && !entry_committed[alloc_sq_commit_idx] &&
-      entry_reported[alloc_sq_commit_idx] && !entry_trap[alloc_sq_commit_idx] &&
+      (entry_reported[alloc_sq_commit_idx] ||
+       (amo_sq_atomic[alloc_sq_commit_idx] && entry_done[alloc_sq_commit_idx])) &&
+      !entry_trap[alloc_sq_commit_idx] &&
       tag_of(alloc_sq_commit_idx) == commit_ref[commit_thread]);
 
   // ===========================================================================

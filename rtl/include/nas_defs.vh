@@ -90,3 +90,21 @@ localparam [2:0] RES_REPLAY     = 3'd2;
 localparam [2:0] RES_WAIT_STORE = 3'd3;
 localparam [2:0] RES_WAIT_DRAIN = 3'd4;
 localparam [2:0] RES_TRAP       = 3'd5;
+
+// -----------------------------------------------------------------------------
+// SC and AMO sequencer states
+// -----------------------------------------------------------------------------
+localparam [3:0] EXEC_IDLE       = 4'd0;
+localparam [3:0] EXEC_SC_SEND    = 4'd1;
+localparam [3:0] EXEC_SC_WAIT    = 4'd2;
+localparam [3:0] EXEC_SC_FILL    = 4'd3;
+localparam [3:0] EXEC_AMO_QUIET  = 4'd4;
+localparam [3:0] EXEC_AMO_REQ    = 4'd5;
+localparam [3:0] EXEC_AMO_WAIT   = 4'd6;
+localparam [3:0] EXEC_AMO_RESP   = 4'd7;
+localparam [3:0] EXEC_AMO_FILL   = 4'd8;
+localparam [3:0] EXEC_AMO_REPLAY = 4'd9;
+localparam [3:0] EXEC_AMO_ALU    = 4'd10;
+localparam [3:0] EXEC_AMO_UNLOCK = 4'd11;
+localparam [3:0] EXEC_AMO_ACK    = 4'd12;
+localparam [3:0] EXEC_REPORT     = 4'd13;

@@ -87,3 +87,10 @@ localparam FILTER_IDX_W     = 5;
 localparam FILTER_CNT_W     = 6;
 localparam REPLAY_DELAY     = 3;
 localparam REPLAY_CNT_W     = 2;
+
+// -----------------------------------------------------------------------------
+// Atomics and fences
+// -----------------------------------------------------------------------------
+localparam FENCE_TRACKERS   = 2;
+localparam HOLD_SEQ_W       = 7;
+localparam EXEC_STATE_W     = 4;

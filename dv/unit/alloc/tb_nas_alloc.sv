@@ -178,6 +178,15 @@ module tb_nas_alloc;
     return n;
   endfunction
 
+  // an LR takes an LQ entry, an SC or AMO an SQ entry, a FENCE none
+  function automatic bit takes_lq(input int kind);
+    return kind == KIND_LOAD || kind == KIND_LR;
+  endfunction
+
+  function automatic bit takes_sq(input int kind);
+    return kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO;
+  endfunction
+
   function automatic int at_least(input int value, input int floor);
     return (value < floor) ? floor : value;
   endfunction
@@ -388,13 +397,13 @@ module tb_nas_alloc;
           if ($urandom_range(0, 99) < pct_commit[t] && rob_list[t].size() > taken[t]) begin
             op_t op;
             op = rob_list[t][taken[t]];
-            if (op.born <= cycle - 2 && !(op.kind == KIND_STORE && store_taken)) begin
+            if (op.born <= cycle - 2 && !(takes_sq(op.kind) && store_taken)) begin
               cmt_valid[s] = 1'b1;
               cmt_thread[s*TID_W+:TID_W] = t;
               cmt_rob_tag[s*ROB_TAG_W+:ROB_TAG_W] = op.rob;
               cmt_pick_pos[s] = taken[t];
               taken[t]++;
-              if (op.kind == KIND_STORE) store_taken = 1'b1;
+              if (takes_sq(op.kind)) store_taken = 1'b1;
             end
           end
           if (!cmt_valid[s] && $urandom_range(0, 99) < 3) begin
@@ -498,10 +507,10 @@ module tb_nas_alloc;
           if (cmt_pick_pos[s] >= 0) begin
             op_t op;
             op = rob_list[cmt_pick_thread[s]][cmt_pick_pos[s]];
-            if (op.kind == KIND_LOAD) begin
+            if (takes_lq(op.kind)) begin
               exp_lq  = 1'b1;
               exp_idx = op.lq;
-            end else if (op.kind == KIND_STORE) begin
+            end else if (takes_sq(op.kind)) begin
               exp_sq_commit = 1'b1;
               exp_sq_idx    = op.sq;
             end
@@ -546,8 +555,8 @@ module tb_nas_alloc;
           sq_taken[s] = -1;
           exp_accept = disp_valid[s] && disp_ready[t] && !(flush_valid && flush_thread == t);
           if (alloc_accept_d0[s] != exp_accept) fail($sformatf("accept slot %0d mismatch", s));
-          if (alloc_lq_wr_d0[s] != (exp_accept && kind == KIND_LOAD)) fail("LQ write mismatch");
-          if (alloc_sq_wr_d0[s] != (exp_accept && kind == KIND_STORE)) fail("SQ write mismatch");
+          if (alloc_lq_wr_d0[s] != (exp_accept && takes_lq(kind))) fail("LQ write mismatch");
+          if (alloc_sq_wr_d0[s] != (exp_accept && takes_sq(kind))) fail("SQ write mismatch");
 
           if (alloc_load_tag_d0[s*TAG_W+:TAG_W] != ((load_tail[t] + use_load[t]) & 7'h7f) &&
               exp_accept) begin
@@ -558,7 +567,7 @@ module tb_nas_alloc;
               exp_accept) begin
             fail($sformatf("store tag slot %0d", s));
           end
-          if (exp_accept && kind == KIND_LOAD &&
+          if (exp_accept && takes_lq(kind) &&
               alloc_store_count_d0[s*DIST_W+:DIST_W] != sq_before[t] + use_store[t]) begin
             fail($sformatf("store count slot %0d is %0d, expected %0d", s,
                            alloc_store_count_d0[s*DIST_W+:DIST_W], sq_before[t] + use_store[t]));
@@ -572,7 +581,7 @@ module tb_nas_alloc;
             op.sq   = -1;
             op.born = cycle;
             next_rob[t] = (next_rob[t] + 1) & 8'hff;
-            if (kind == KIND_LOAD) begin
+            if (takes_lq(kind)) begin
               int idx;
               int want;
               idx  = alloc_lq_idx_d0[s*LQ_IDX_W+:LQ_IDX_W];
@@ -589,7 +598,7 @@ module tb_nas_alloc;
               lq_taken[s]  = idx;
               use_load[t]++;
               stat_loads++;
-            end else if (kind == KIND_STORE) begin
+            end else if (takes_sq(kind)) begin
               int idx;
               store_t st;
               idx = alloc_sq_idx_d0[s*SQ_IDX_W+:SQ_IDX_W];
@@ -637,10 +646,10 @@ module tb_nas_alloc;
         if (cmt_pick_pos[s] >= 0) begin
           op_t op;
           op = rob_list[cmt_pick_thread[s]].pop_front();
-          if (op.kind == KIND_LOAD) begin
+          if (takes_lq(op.kind)) begin
             lq_busy[op.lq] = 1'b0;
             stat_lq_commits++;
-          end else if (op.kind == KIND_STORE) begin
+          end else if (takes_sq(op.kind)) begin
             sq_cmt[op.sq] = 1'b1;
             stat_sq_commits++;
           end

@@ -53,6 +53,8 @@ module tb_nas_ldpipe;
   logic                              sq_fp_searched_c2;
   logic [FILTER_CNT_W-1:0]           sq_filt_cnt_c2;
   logic [NAS_THREADS*TAG_W-1:0]      sq_search_ptr;
+  logic [LQ_ENTRIES-1:0]             amo_lq_lr;
+  logic                              amo_fp_atomic_c2;
   logic                              l1ld_resp_valid;
   logic [L1_STATUS_W-1:0]            l1ld_resp_status;
   logic [DATA_W-1:0]                 l1ld_resp_data;
@@ -131,6 +133,8 @@ module tb_nas_ldpipe;
       .sq_fp_searched_c2     (sq_fp_searched_c2),
       .sq_filt_cnt_c2        (sq_filt_cnt_c2),
       .sq_search_ptr         (sq_search_ptr),
+      .amo_lq_lr             (amo_lq_lr),
+      .amo_fp_atomic_c2      (amo_fp_atomic_c2),
       .l1ld_resp_valid       (l1ld_resp_valid),
       .l1ld_resp_status      (l1ld_resp_status),
       .l1ld_resp_data        (l1ld_resp_data),
@@ -182,6 +186,7 @@ module tb_nas_ldpipe;
   bit [DATA_W-1:0]      sq_dat       [SQ_ENTRIES];
   bit                   sq_cmp       [SQ_ENTRIES];
   bit                   sq_srch      [SQ_ENTRIES];
+  bit                   sq_atom      [SQ_ENTRIES];
 
   always_comb begin
     sq_fp_valid_c2     = '0;
@@ -192,6 +197,7 @@ module tb_nas_ldpipe;
     sq_fp_data_c2      = '0;
     sq_fp_completed_c2 = '0;
     sq_fp_searched_c2  = '0;
+    amo_fp_atomic_c2   = '0;
     for (int e = 0; e < SQ_ENTRIES; e++) begin
       if (ldp_fp_c2[e]) begin
         sq_fp_valid_c2     |= sq_v[e];
@@ -202,6 +208,7 @@ module tb_nas_ldpipe;
         sq_fp_data_c2      |= sq_dat[e];
         sq_fp_completed_c2 |= sq_cmp[e];
         sq_fp_searched_c2  |= sq_srch[e];
+        amo_fp_atomic_c2   |= sq_atom[e];
       end
     end
   end
@@ -257,6 +264,7 @@ module tb_nas_ldpipe;
   int cnt_kill_a0, cnt_kill_a1, cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4;
   int cnt_kind[8];
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
+  int cnt_lr_misalign, cnt_atomic_wait;
 
   // ===========================================================================
   // Reference functions
@@ -336,6 +344,7 @@ module tb_nas_ldpipe;
         1: lq_rob_tag[e*ROB_TAG_W+:ROB_TAG_W] = ROB_TAG_W'($urandom);
         default: lq_size[e*SIZE_W+:SIZE_W] = SIZE_W'($urandom);
       endcase
+      amo_lq_lr[e] = ($urandom_range(99) < 20);
     end
 
     // load operand
@@ -407,6 +416,7 @@ module tb_nas_ldpipe;
         sq_dat[i]  = {$urandom, $urandom};
         sq_cmp[i]  = ($urandom_range(99) < 90);
         sq_srch[i] = 1'($urandom);
+        sq_atom[i] = ($urandom_range(99) < 15);
       end
     end
 
@@ -490,7 +500,11 @@ module tb_nas_ldpipe;
       check("ag addr", ldp_ag_addr_a2 == va[PA_W-1:0]);
       check("ag trap", ldp_ag_trap_a2 == (mis || flt));
       if (mis || flt) begin
-        check("ag cause", ldp_ag_cause_a2 == (mis ? CAUSE_LD_MISALIGN : CAUSE_LD_FAULT));
+        // a misaligned LR traps as a store
+        check("ag cause", ldp_ag_cause_a2 == (!mis ? CAUSE_LD_FAULT :
+                                              amo_lq_lr[a2r.idx] ? CAUSE_ST_MISALIGN :
+                                                                   CAUSE_LD_MISALIGN));
+        if (mis && amo_lq_lr[a2r.idx]) cnt_lr_misalign++;
         check("ag trap mask", ldp_ag_mask_a2 == 0);
       end else begin
         check("ag mask", ldp_ag_mask_a2 == bytes_of(size, int'(va[2:0])));
@@ -529,8 +543,10 @@ module tb_nas_ldpipe;
         if (c2r.mask[b] && !sq_msk[e][b]) covered = 1'b0;
         if (c2r.mask[b] && sq_msk[e][b]) overlap = 1'b1;
       end
-      n3.full    = match && covered;
-      n3.partial = match && overlap && !covered;
+      // a completed SC or AMO has written the L1, so the load reads the L1
+      n3.full    = match && covered && !sq_atom[e];
+      n3.partial = match && overlap && !covered && !sq_atom[e];
+      if (exp && match && overlap && sq_atom[e]) cnt_atomic_wait++;
       n3.fdata   = sq_dat[e];
       ftag       = sq_tg[e];
     end else begin
@@ -650,7 +666,9 @@ module tb_nas_ldpipe;
     end
     for (int i = 0; i < SQ_ENTRIES; i++) begin
       sq_v[i] = 1'b0;
+      sq_atom[i] = 1'b0;
     end
+    amo_lq_lr = '0;
     repeat (RESET_LEN) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int cyc = 0; cyc < CYCLES; cyc++) begin
@@ -680,6 +698,8 @@ module tb_nas_ldpipe;
           cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
     check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
           cnt_exempt_single > 0 && cnt_neg > 0);
+    $display("misaligned LR %0d, L1 reads past an SC or AMO %0d", cnt_lr_misalign, cnt_atomic_wait);
+    check("atomic case not reached", cnt_lr_misalign > 0 && cnt_atomic_wait > 0);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);

@@ -78,6 +78,7 @@ module tb_nas_lq;
   wire  [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
   wire  [LQ_ENTRIES*SIZE_W-1:0]        lq_size;
   wire  [LQ_ENTRIES-1:0]               lq_flush_kill;
+  wire  [LQ_ENTRIES-1:0]               lq_bound;
   wire  [LQ_ENTRIES-1:0]               lq_issue_ok;
   wire  [LD_PIPES-1:0]                 lq_rd_valid_c1;
   wire  [LD_PIPES*LQ_IDX_W-1:0]        lq_rd_idx_c1;
@@ -438,7 +439,7 @@ module tb_nas_lq;
     tick();
     res(2, RES_BOUND);
     tick();
-    check(dut.entry_bound[2] && dut.entry_fwd_valid[2] &&
+    check(lq_bound[2] && dut.entry_fwd_valid[2] &&
           dut.entry_fwd_tag[2*TAG_W+:TAG_W] == 8, "bound with saved forwarding tag 8");
 
     sel(3);
@@ -667,7 +668,7 @@ module tb_nas_lq;
     tick();
     res(14, RES_TRAP);
     tick();
-    check(dut.entry_bound[14], "trap binds");
+    check(lq_bound[14], "trap binds");
     rsearch(0, 35, ADDR_D, 8'hff);
     tick(4);
     check(!dut.flag_valid[14], "trap load is never flagged");

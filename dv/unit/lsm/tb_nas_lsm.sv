@@ -29,6 +29,8 @@ module tb_nas_lsm;
   logic [DISP_SLOTS*SQ_ENTRIES-1:0]  pred_row_d2;
   logic [SQ_ENTRIES-1:0]             sq_valid;
   logic [SQ_ENTRIES-1:0]             sq_completed;
+  logic [LQ_ENTRIES-1:0]             amo_load_hold;
+  logic [LD_PIPES-1:0]               amo_sel_block;
   wire  [LD_PIPES*LQ_ENTRIES-1:0]    lsm_sel_c0;
   wire  [LD_PIPES-1:0]               lsm_sel_valid_c0;
   wire  [LD_PIPES*LQ_ENTRIES-1:0]    lsm_grant_c1;
@@ -49,6 +51,8 @@ module tb_nas_lsm;
       .pred_row_d2       (pred_row_d2),
       .sq_valid          (sq_valid),
       .sq_completed      (sq_completed),
+      .amo_load_hold     (amo_load_hold),
+      .amo_sel_block     (amo_sel_block),
       .lsm_sel_c0        (lsm_sel_c0),
       .lsm_sel_valid_c0  (lsm_sel_valid_c0),
       .lsm_grant_c1      (lsm_grant_c1),
@@ -100,6 +104,8 @@ module tb_nas_lsm;
   int stat_allocs;
   int stat_deallocs;
   int stat_clear_vs_write;
+  int stat_held;
+  int stat_blocked_pipe;
 
   // knobs
   int pct_alloc;
@@ -179,7 +185,8 @@ module tb_nas_lsm;
     model_reset();
     set_phase(0);
     disp_thread = '0; alloc_lq_wr_d0 = '0; alloc_lq_idx_d0 = '0;
-    lq_valid = '0; lq_thread = '0; lq_issue_ok = '0;
+    lq_valid = '0; lq_thread = '0; lq_issue_ok = '0; amo_load_hold = '0; amo_sel_block = '0;
+    stat_held = 0; stat_blocked_pipe = 0;
     pred_row_wr_d2 = '0; pred_row_lq_idx_d2 = '0; pred_row_d2 = '0;
     sq_valid = '0; sq_completed = '0;
     rst_n = 1'b1;
@@ -234,6 +241,15 @@ module tb_nas_lsm;
         sq_completed[c] = (sq_state[c] == SQ_DONE);
       end
 
+      // loads held by the atomics unit, and a pipe blocked for a locked load
+      for (int i = 0; i < n_lq; i++) begin
+        amo_load_hold[i] = ($urandom_range(0, 99) < 8);
+        if (amo_load_hold[i] && lq_issue_ok[i]) stat_held++;
+      end
+      amo_sel_block = '0;
+      amo_sel_block[0] = ($urandom_range(0, 99) < 5);
+      if (amo_sel_block[0]) stat_blocked_pipe++;
+
       // allocation of free entries, slot 0 older
       alloc_lq_wr_d0 = '0;
       for (int s = 0; s < DISP_SLOTS; s++) begin
@@ -278,7 +294,7 @@ module tb_nas_lsm;
       // Expected select
       // -----------------------------------------------------------------------
       for (int i = 0; i < n_lq; i++) begin
-        ready_exp[i] = lq_issue_ok[i] && ((row_m[i] & keep) == '0);
+        ready_exp[i] = lq_issue_ok[i] && ((row_m[i] & keep) == '0) && !amo_load_hold[i];
       end
       exp_sel       = '0;
       exp_sel_valid = '0;
@@ -289,7 +305,7 @@ module tb_nas_lsm;
         best[0] = -1;
         best[1] = -1;
         for (int i = p; i < n_lq; i += LD_PIPES) begin
-          if (ready_exp[i]) begin
+          if (ready_exp[i] && !amo_sel_block[p]) begin
             int t;
             t = thread_m[i];
             if (best[t] < 0 || seq_m[i] < seq_m[best[t]]) best[t] = i;
@@ -422,7 +438,9 @@ module tb_nas_lsm;
     $display("oldest-ready passed over %0d times, longest run %0d cycle(s)",
              stat_blocked_cycles, stat_max_wait);
     $display("row writes with cleared columns %0d", stat_clear_vs_write);
-    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0) begin
+    $display("ready loads held %0d, blocked pipe 0 selects %0d", stat_held, stat_blocked_pipe);
+    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0 || stat_held == 0 ||
+        stat_blocked_pipe == 0) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin

@@ -97,6 +97,13 @@ module tb_nas_sq;
   wire                                 sq_free;
   wire  [TID_W-1:0]                    sq_free_thread;
   wire  [SQ_IDX_W-1:0]                 sq_free_idx;
+  logic [SQ_ENTRIES-1:0]               amo_sq_atomic;
+  logic [SQ_ENTRIES-1:0]               amo_sq_performed;
+  wire  [SQ_ENTRIES-1:0]               sq_committed;
+  wire  [SQ_ENTRIES-1:0]               sq_done;
+  wire  [SQ_ENTRIES*WORD_ADDR_W-1:0]   sq_word_addr;
+  wire  [SQ_ENTRIES*DATA_W-1:0]        sq_data;
+  wire  [SQ_ENTRIES*MASK_W-1:0]        sq_mask;
   wire                                 sq_cmpl_valid;
   wire  [TID_W-1:0]                    sq_cmpl_thread;
   wire  [ROB_TAG_W-1:0]                sq_cmpl_rob_tag;
@@ -143,6 +150,13 @@ module tb_nas_sq;
       .l1fill_valid          (l1fill_valid),
       .l1fill_mshr           (l1fill_mshr),
       .amo_sq_cmpl_ready     (amo_sq_cmpl_ready),
+      .amo_sq_atomic         (amo_sq_atomic),
+      .amo_sq_performed      (amo_sq_performed),
+      .sq_committed          (sq_committed),
+      .sq_done               (sq_done),
+      .sq_word_addr          (sq_word_addr),
+      .sq_data               (sq_data),
+      .sq_mask               (sq_mask),
       .sq_valid              (sq_valid),
       .sq_thread             (sq_thread),
       .sq_tag                (sq_tag),
@@ -214,6 +228,7 @@ module tb_nas_sq;
   int     lq_base;           // report latency of the LQ model
   int     lq_extra;          // largest extra report latency
   int     flush_searched;    // random flushes aim at searched stores awaiting their report
+  int     atomic_pct;        // stores taken as SC or AMO
 
   // forced L1 answers in acceptance order, used before random ones
   int     forced_status[$];
@@ -244,6 +259,8 @@ module tb_nas_sq;
     longint                 report_cycle;
     bit                     committed;
     bit                     l1_written;
+    bit                     atomic;
+    bit                     performed;
   } store_t;
 
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -335,6 +352,7 @@ module tb_nas_sq;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
   int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset, cnt_stale_realloc;
+  int      cnt_atomic, cnt_atomic_performed, cnt_atomic_free, cnt_atomic_trap;
 
   // ===========================================================================
   // Helpers
@@ -501,6 +519,8 @@ module tb_nas_sq;
     l1fill_valid           = 1'b0;
     l1fill_mshr            = '0;
     amo_sq_cmpl_ready      = 1'b0;
+    amo_sq_atomic          = '0;
+    amo_sq_performed       = '0;
   endtask
 
   task automatic drive_flush();
@@ -515,7 +535,8 @@ module tb_nas_sq;
       for (int k = 0; k < order[t].size(); k++) begin
         int i;
         i = order[t][k];
-        if (!st[i].committed && (!flush_searched || (st[i].searched && !st[i].done))) begin
+        if (!st[i].committed && !st[i].performed &&
+            (!flush_searched || (st[i].searched && !st[i].done))) begin
           victims.push_back(i);
         end
       end
@@ -607,7 +628,8 @@ module tb_nas_sq;
       n.tag      = tail_tag[t];
       tail_tag[t]++;
       n.rob      = next_rob[t];
-      n.size     = $urandom_range(0, 3);
+      n.atomic   = pct(atomic_pct);
+      n.size     = n.atomic ? $urandom_range(2, 3) : $urandom_range(0, 3);
       begin
         bit [VA_W-1:0] va;
         va = region(t) + 64'($urandom_range(0, word_span - 1)) * 8;
@@ -644,7 +666,9 @@ module tb_nas_sq;
       alloc_sq_idx_d0[s*SQ_IDX_W+:SQ_IDX_W]      = i[SQ_IDX_W-1:0];
       alloc_store_tag_d0[s*TAG_W+:TAG_W]         = n.tag;
       disp_thread[s*TID_W+:TID_W]                = n.thread;
-      disp_kind[s*KIND_W+:KIND_W]                = KIND_STORE;
+      disp_kind[s*KIND_W+:KIND_W]                = n.atomic ? KIND_AMO : KIND_STORE;
+      if (n.atomic) cnt_atomic++;
+      if (n.atomic && n.trap) cnt_atomic_trap++;
       disp_size[s*SIZE_W+:SIZE_W]                = n.size;
       disp_rob_tag[s*ROB_TAG_W+:ROB_TAG_W]       = n.rob;
       // slot 0 is older when both slots are of one thread
@@ -812,7 +836,9 @@ module tb_nas_sq;
           sq_fp_tag_c2[p*TAG_W+:TAG_W] != st[i].tag) begin
         fail($sformatf("pipe %0d entry %0d thread or tag", p, i));
       end
-      exp_completed = (st[i].addr_vis <= now) && (st[i].trap || st[i].data_vis <= now);
+      // an SC or AMO completes when it is performed
+      exp_completed = (st[i].addr_vis <= now) && (st[i].trap || st[i].data_vis <= now) &&
+                      (!st[i].atomic || st[i].trap || st[i].performed);
       if (sq_fp_completed_c2[p] != exp_completed) begin
         fail($sformatf("pipe %0d entry %0d completed %0b, expected %0b", p, i,
                        sq_fp_completed_c2[p], exp_completed));
@@ -820,7 +846,7 @@ module tb_nas_sq;
       if (st[i].searched && !sq_fp_searched_c2[p]) begin
         fail($sformatf("pipe %0d entry %0d searched flag low after its search", p, i));
       end
-      if (sq_fp_searched_c2[p] && !exp_completed) begin
+      if (sq_fp_searched_c2[p] && !((st[i].addr_vis <= now) && (st[i].data_vis <= now))) begin
         fail($sformatf("pipe %0d entry %0d searched before completion", p, i));
       end
       if (st[i].addr_vis <= now) begin
@@ -950,6 +976,7 @@ module tb_nas_sq;
       return;
     end
     if (st[i].reported) fail("store reported twice");
+    if (st[i].atomic && !st[i].trap) fail("SC or AMO reported by the SQ");
     if (st[i].trap) begin
       if (!sq_cmpl_trap || sq_cmpl_cause != st[i].cause) fail("trap report fields");
     end else begin
@@ -1044,7 +1071,42 @@ module tb_nas_sq;
         cnt_free++;
       end
     end else if (sq_free) begin
-      fail("free without a response");
+      // a performed SC or AMO leaves after its commit without a drain request
+      int t;
+      int i;
+      t = sq_free_thread;
+      i = sq_free_idx;
+      if (order[t].size() == 0 || order[t][0] != i || !st[i].atomic || !st[i].performed ||
+          !st[i].committed) begin
+        fail("free without a response");
+      end else begin
+        void'(order[t].pop_front());
+        st[i].valid = 1'b0;
+        free_list.push_back(i);
+        cnt_free++;
+        cnt_atomic_free++;
+      end
+    end
+  endtask
+
+  // The atomics unit performs the oldest store of a thread once it is an SC
+  // or AMO whose search has reported, and reports it in its place.
+  task automatic drive_atomic();
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      int i;
+      if (order[t].size() == 0) continue;
+      i = order[t][0];
+      if (st[i].atomic && !st[i].trap && st[i].done && !st[i].performed && alive(i) && pct(30)) begin
+        st[i].performed    = 1'b1;
+        st[i].reported     = 1'b1;
+        st[i].report_cycle = now;
+        st[i].l1_written   = 1'b1;
+        cnt_atomic_performed++;
+      end
+    end
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      amo_sq_atomic[i]    = st[i].atomic;
+      amo_sq_performed[i] = st[i].performed;
     end
   endtask
 
@@ -1117,6 +1179,7 @@ module tb_nas_sq;
     lq_base        = LQ_LATENCY;
     lq_extra       = 0;
     flush_searched = 0;
+    atomic_pct     = 0;
     run_cycles     = 3000;
   endtask
 
@@ -1173,7 +1236,18 @@ module tb_nas_sq;
         word_span      = 4;
         run_cycles     = 4000;
       end
+      "atomic": begin
+        // SC and AMO entries among stores, some misaligned, with misses and flushes
+        atomic_pct    = 30;
+        misalign_pct  = 4;
+        flush_pct     = 2;
+        commit_pct    = 70;
+        dr_ready_pct  = 70;
+        ack_pct       = 75;
+        run_cycles    = 6000;
+      end
       "reset", "random": begin
+        atomic_pct    = 5;
         misalign_pct  = 3;
         fault_pct     = 2;
         flush_pct     = 2;
@@ -1205,6 +1279,7 @@ module tb_nas_sq;
     drive_lq();
     drive_l1();
     drive_reads();
+    drive_atomic();
     @(negedge clk);
     check_fp();
     check_kill();
@@ -1410,6 +1485,13 @@ module tb_nas_sq;
         run_cycles     = 4000;
       end
       "reset": require("resets in traffic", cnt_reset);
+      "atomic": begin
+        require("SC or AMO entries", cnt_atomic);
+        require("performed SC or AMO entries", cnt_atomic_performed);
+        require("SC or AMO entries freed without a drain", cnt_atomic_free);
+        require("trapped SC or AMO entries", cnt_atomic_trap);
+        require("misses", cnt_miss);
+      end
       "random": begin
         require("misses", cnt_miss);
         require("flushes", cnt_flush);
@@ -1428,6 +1510,8 @@ module tb_nas_sq;
              cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent, cnt_stale_realloc);
     $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d)",
              cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero);
+    $display("  SC or AMO entries %0d (trapped %0d), performed %0d, freed without a drain %0d",
+             cnt_atomic, cnt_atomic_trap, cnt_atomic_performed, cnt_atomic_free);
     if (errors != 0) begin
       $display("FAIL: %s, %0d errors", test_name, errors);
       $fatal(1);
