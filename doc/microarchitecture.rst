@@ -50,8 +50,9 @@ Unit               Contents
 ``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
                    completion, pre-commit search order, commit marking,
                    drain, searched-store filter
-``nas_amo``        LR/SC, AMO and FENCE sequencing, drain and completion
-                   port ownership
+``nas_amo``        LR/SC reservations, SC and AMO sequencer and ALU, FENCE
+                   trackers, load holds, drain, completion and L1 load port
+                   0 ownership
 =================  ==========================================================
 
 3. Common rules
@@ -147,7 +148,9 @@ Ready is a flop per thread. It is high only when the thread can take two more
 loads and two more stores within its share (Section 5), so any two ops
 accepted in one cycle fit. It is low in the cycle after a flush of the
 thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
-thread is low. LR, SC, AMO and FENCE take no LQ or SQ entry in this release.
+thread is low. An LR takes an LQ entry and counts as a load, an SC or AMO
+takes an SQ entry and counts as a store, and they commit as such. A FENCE
+takes no entry.
 
 Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
 oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
@@ -196,8 +199,10 @@ Signal                        Meaning
                               than entry ``i``
 ============================  ===============================================
 
-A load is ready when ``lq_issue_ok`` is set and its row has no bit left. Pipe
-``p`` serves LQ entries with index parity ``p``. A column is cleared in every
+A load is ready when ``lq_issue_ok`` is set, its row has no bit left and
+``amo_load_hold`` of its entry is low. While ``amo_sel_block[p]`` is high,
+pipe ``p`` selects nothing. Pipe ``p`` serves LQ entries with index parity
+``p``. A column is cleared in every
 cycle in which its SQ entry is not valid or is completed. The clear takes
 priority over a row write in the same cycle.
 
@@ -210,6 +215,8 @@ Signal                        Meaning
 ``lq_valid``, ``lq_thread``,  Per-entry state for allocation, age and the
 ``lq_rob_tag``, ``lq_size``   AG check
 ``lq_flush_kill``             Entries killed by the registered flush
+``lq_bound``                  Entries whose value is fixed (``RES_BOUND`` or
+                              ``RES_TRAP`` at c3) until commit or flush
 ``lq_issue_ok``               Entry is valid, its row is written, its address
                               (or trap) is present, and it is not issued,
                               bound or waiting
@@ -253,6 +260,11 @@ Signal                        Meaning
 ``ldp_fwd_event``             One load forwarded this cycle
 ============================  ===============================================
 
+A misaligned LR (``amo_lq_lr`` of its entry) traps with ``CAUSE_ST_MISALIGN``.
+When the FP store is an SC or AMO (``amo_fp_atomic_c2``), the load neither
+forwards nor waits and takes the L1 value, because such a store completes
+only once it has written the L1.
+
 4.6 nas_sq
 ----------
 
@@ -262,6 +274,12 @@ Signal                        Meaning
 ``sq_valid``, ``sq_thread``   Per-entry state for rows, columns, FP checks and
                               allocation, with ``sq_tag``, ``sq_completed``
                               and ``sq_rob_tag``
+``sq_committed``              Per entry, the store is committed
+``sq_done``                   Per entry, its pre-commit search has reported
+``sq_word_addr``              Word address of every entry, read by
+                              ``nas_amo``
+``sq_data``                   Byte-lane data of every entry
+``sq_mask``                   Byte mask of every entry
 ``sq_fp_*_c2[p]``             Fields of the entry named by ``ldp_fp_c2[p]``,
                               read by an AND-OR over the one-hot with no
                               decoder: valid, thread, tag, word address, byte
@@ -279,6 +297,15 @@ Signal                        Meaning
                               ``amo_sq_cmpl_ready``
 ============================  ===============================================
 
+An SC or AMO entry (``amo_sq_atomic``) takes part in both searches and in
+the filter like a store. It is completed (``sq_completed``) only once
+``amo_sq_performed`` is set, so a load that predicts it waits in the matrix
+until its write is in the L1. The SQ reports only its trap. The drain
+passes a committed, performed entry without an L1 request: its offer is
+accepted at once and acks itself two cycles later, which frees the entry and
+its filter count in order. An entry that is atomic and not performed is not
+drained.
+
 The store-address pipe registers the operands in the cycle they arrive (a0),
 adds base and immediate and checks the range in a1, and in a2 checks
 alignment, writes the entry and registers the resolution search, which is
@@ -290,12 +317,27 @@ transfer in any stage.
 4.7 nas_amo
 -----------
 
-``nas_amo`` owns the L1 drain port and the completion port. It passes SQ
-drains to the L1 and returns their responses on ``amo_dr_resp_*``. It merges
-SQ completions with its own. In this release LR, SC, AMO and FENCE ops are
-accepted and reported on the completion port with an illegal-instruction
-trap. ``amo_disp_ready`` is low for a thread while ``nas_amo`` cannot take
-two more such ops.
+``nas_amo`` owns the L1 drain port, the completion port and the request
+slot of L1 load port 0 (Section 8). Its outputs towards the other units are
+listed in the following table.
+
+============================  ===============================================
+Signal                        Meaning
+============================  ===============================================
+``amo_disp_ready[t]``         Flop, low while both FENCE trackers of thread
+                              ``t`` are busy
+``amo_load_hold``             Flop per LQ entry, the load is not ready
+``amo_sel_block[p]``          Pipe ``p`` selects nothing this cycle (pipe 0
+                              only, one cycle before a locked load)
+``amo_lq_lr``                 LQ entries that hold an LR
+``amo_fp_atomic_c2[p]``       The FP of pipe ``p`` names an SC or AMO
+``amo_sq_atomic``             SQ entries that hold an SC or AMO
+``amo_sq_performed``          SC or AMO entries whose outcome is final
+``amo_ld_resp_valid[p]``      L1 load response for the load pipe, with the
+                              response to a locked load removed
+``amo_dr_*``                  Drain handshake and responses of SQ drains
+``amo_sq_cmpl_ready``         The SQ completion offer is taken
+============================  ===============================================
 
 5. Allocation
 =============
@@ -354,3 +396,157 @@ training takes four dispatch cycles: the hold request, the read of copy 0,
 the write of copy 0 and the write of copy 1, after which the valid flop is
 set. An epoch bump before the keep-or-drop decision of a training leaves a
 single-bit word, and a bump after it leaves the entry invalid.
+
+8. Atomics and fences
+=====================
+
+An LR runs through a load pipe as a load. Its LQ entry is held back from
+issue until it is the oldest op of its thread and the older stores of the
+thread have drained, and its L1 request sets the thread's reservation. An
+SC or AMO lives in an SQ entry. Its address and data arrive on the store
+ports, it is searched and counted in the filter like a store, and the
+sequencer in ``nas_amo`` performs it once it reaches the ROB head. A FENCE
+takes a tracker of its thread and is reported at once. ``nas_amo`` is built
+from the modules in the following table.
+
+=====================  ======================================================
+Module                 Contents
+=====================  ======================================================
+``nas_amo``            SC and AMO entry flags, older-stores-drained per
+                       thread, drain port and load port 0 multiplexers,
+                       completion arbitration
+``nas_amo_exec``       Sequencer of one SC or AMO at a time
+``nas_amo_alu``        AMO operation on the locked word
+``nas_amo_resv``       Reservation of each thread
+``nas_amo_fence``      Two FENCE trackers per thread and the loads they hold
+``nas_amo_hold``       Hold of every LQ entry, registered into
+                       ``amo_load_hold``
+=====================  ======================================================
+
+8.1 Load holds
+--------------
+
+An AMO, an SC with ``aq`` and an LR with ``aq`` hold every younger load of
+their thread. They end in program order at the head: an AMO when its
+unlocking drain is accepted, an SC with ``aq`` when it is reported, and an
+LR with ``aq`` at its c3 outcome. Each thread counts the hold ops it
+dispatched and the ones that ended, in 7 bits (``HOLD_SEQ_W``), which cover
+the 84 ops a thread can hold in its entries. A load keeps the dispatch count
+of its thread as seen at its own dispatch and is held while the count of
+ended ops is below it. A flush subtracts from the dispatch count the hold
+ops it removes, counted over the LQ and SQ kill vectors.
+
+A load also waits while it has a bit set for a blocking FENCE tracker of its
+thread (Section 8.5), and an LR waits until its ROB tag is at the head and no
+committed store of its thread is left in the SQ. The hold is registered, so
+it applies two cycles after dispatch, one cycle before the load can first
+be ready, and is lifted in the second cycle after the event that ends it.
+
+8.2 LR and reservations
+-----------------------
+
+The reservation of a thread is a valid bit and an 8-byte word address. It is
+set by an L1 request of pipe ``p`` whose LQ entry is an LR, and cleared by
+an SC outcome of its thread, by an invalidation of its line and by the
+other thread's accepted drain to its word. Every clear is compared with the
+word held after the cycle, so a clear of the word being set beats the set.
+
+8.3 SC and AMO sequencer
+------------------------
+
+A candidate is an SC or AMO entry whose ROB tag is at the head of its
+thread, whose pre-commit search has reported and which is not performed.
+The head compare is registered. The sequencer starts a candidate when no
+committed store of its thread is left in the SQ, alternating between the
+threads, and reads the entry's word address, data, mask and operation
+through its one-hot. An SC of one thread waits while the sequencer serves
+the other thread. The states are given in the following table.
+
+=====================  ======================================================
+State                  Work
+=====================  ======================================================
+``EXEC_IDLE``          Start. An SC whose thread holds no reservation of its
+                       word fails here without a drain.
+``EXEC_SC_SEND``       Drain of kind 1, first shown only while the
+                       reservation holds the word and no SQ drain waits on
+                       the port, then held until accepted. A reservation lost
+                       before it is shown fails the SC.
+``EXEC_SC_WAIT``       Response two cycles after acceptance: an ack succeeds,
+                       a miss or retry fails when the reservation is lost
+                       and otherwise sends again, after the fill for a miss
+``EXEC_SC_FILL``       Wait for the fill of the miss
+``EXEC_AMO_QUIET``     SQ drains are held back. Once no SQ drain waits on the
+                       port, pipe 0 selects nothing for one cycle.
+``EXEC_AMO_REQ``       Locked load on L1 load port 0
+``EXEC_AMO_WAIT``      Locked load in flight
+``EXEC_AMO_RESP``      A hit keeps the word. A miss waits for its fill and a
+                       replay ``REPLAY_DELAY`` cycles, with SQ drains free
+                       again, and both return to ``EXEC_AMO_QUIET``.
+``EXEC_AMO_FILL``      Wait for the fill of the miss
+``EXEC_AMO_REPLAY``    Wait before a new locked load
+``EXEC_AMO_ALU``       ``nas_amo_alu`` result registered, the old value
+                       sign-extended for a word
+``EXEC_AMO_UNLOCK``    Drain of kind 2 with the new value. Its acceptance
+                       ends the hold of the younger loads and lets SQ drains
+                       go again.
+``EXEC_AMO_ACK``       Ack of the unlocking drain
+``EXEC_REPORT``        Result on the completion port: 0 or 1 for an SC, the
+                       old value for an AMO
+=====================  ======================================================
+
+The outcome of an SC or AMO marks its entry performed, which completes it
+(Section 4.6), and an SC outcome clears the reservation. The entry stays in
+the SQ until its commit and leaves through the drain without a second
+write, so only the drain path releases the entry and its filter count. The
+ROB sends no flush of a started SC or AMO, and the bound checker asserts it.
+A trapped SC or AMO never starts and is reported by the SQ.
+
+An AMO word takes its half by the mask and sign-extends both operands to 64
+bits, so one adder and one signed and one unsigned comparator serve both
+sizes. The word result is written to both lanes and the mask picks one.
+Operation codes 9 to 15 are not sent by dispatch and act as SWAP.
+
+8.4 Drain port and load port 0
+------------------------------
+
+A drain request that the L1 has not accepted is shown again in the next
+cycle. An SQ drain is shown when it already waited on the port, or when the
+sequencer neither gates the port nor shows its own drain. The gate is on
+while an SC is to be shown, and from ``EXEC_AMO_QUIET`` to the acceptance of
+the unlocking drain apart from the fill and replay waits, so no drain is accepted in the cycle of a locked
+request or after it until the unlocking drain. A drain accepted in that
+window would be missed by the locked read. Responses two cycles after an
+acceptance of the sequencer go to the sequencer, the others to the SQ.
+
+The locked load takes port 0 in the cycle after ``amo_sel_block[0]``, when
+pipe 0 has no c1 load. Its response, two cycles later, is removed from
+``amo_ld_resp_valid[0]``, so the pipe sees no response without a request.
+
+8.5 FENCE trackers
+------------------
+
+Each thread has two trackers (``FENCE_TRACKERS``). The FENCEs of a thread in
+one dispatch group take one free tracker with the union of their sets, I
+counted as R and O as W. A tracker keeps the ROB tags of up to two reports,
+the store tail and a 64-bit mask of the LQ entries of the thread that are
+not bound at dispatch, the slot 0 load of the group included. Bits drop as
+entries bind or leave. A tracker blocks while its successor set holds R,
+its predecessor set R or W, and a predecessor condition is open: a masked
+load not bound for R, or the SQ head tag of the thread older than the saved
+store tail for W.
+
+A load dispatched while a tracker of its thread blocks keeps a bit for it,
+and so does the slot 1 load of a group whose slot 0 is a blocking FENCE.
+The bit drops with the block, so a tracker given to a later FENCE never
+holds an older load. A tracker is free once its reports are sent and it no
+longer blocks. A flush frees a tracker whose first FENCE it removes, unless
+that FENCE has committed, and drops the report of a second FENCE that it
+removes. The commit is kept in a flop, because a tracker can outlive
+the ROB tag range.
+
+8.6 Completion port
+-------------------
+
+An SC or AMO result is reported first, since its op is at the ROB head and
+there is at most one. The SQ offer and the FENCE reports take turns, and a
+FENCE report goes out within eight grants. No source names a flushed op.
