@@ -589,18 +589,21 @@ its thread is selected.
 An SC executes once it is at the head, its address and data are present and
 every older store of the thread has drained. It is sent on the drain port
 with kind 1 only in a cycle in which the thread's reservation is valid and
-holds the SC's granule, and it succeeds exactly when that drain is acked. A
-miss or retry makes it check the reservation again: if the reservation is
-still valid the SC is sent again (after the fill for a miss), otherwise it
-fails without being sent. An SC that finds no valid reservation at the start
-fails without being sent. The SC is then reported on the completion port
-with ``cmpl_data`` 0 for success or 1 for failure, and clears the
-reservation. The L1 never answers later drains of the thread with retry
-because an SC was refused, and the thread's later stores drain normally. No
-load takes its value from an SC. A load whose predicted store is an SC waits
-until the SC has drained or failed, then executes again and reads the L1.
-An SC with ``aq`` set is reported before any younger load of its thread is
-selected.
+holds the SC's granule, and it succeeds exactly when that drain is acked.
+The cycle that counts is the one in which the request is first presented.
+From then on the request is held until accepted like any drain (Section
+4.9), and the L1 answers an SC whose line it invalidated while the SC waited
+with a miss. A miss or retry makes it check the reservation again: if the
+reservation is still valid the SC is sent again (after the fill for a miss),
+otherwise it fails without being sent. An SC that finds no valid reservation
+at the start fails without being sent. The SC is then reported on the
+completion port with ``cmpl_data`` 0 for success or 1 for failure, and
+clears the reservation. The L1 never answers later drains of the thread with
+retry because an SC was refused, and the thread's later stores drain
+normally. No load takes its value from an SC. A load whose predicted store is
+an SC waits until the SC has drained or failed, then executes and reads the
+L1. It makes no L1 request while it waits. An SC with ``aq`` set is reported
+before any younger load of its thread is selected.
 
 The reservation of a thread is cleared in the cycle in which the other
 thread's drain (any kind) to the same granule is accepted, or in which the
@@ -619,7 +622,12 @@ sends no other drain. The new value is the AMO operation applied to the old
 value and the store data, in the AMO's size, and the unlocking drain writes
 it. The L1 acks every unlocking drain. The old value, sign-extended from 32
 bits for a word, is reported on the completion port. No load of the thread
-younger than the AMO is selected before the unlocking drain is accepted.
+younger than the AMO is selected before the unlocking drain is accepted. A
+load whose predicted store is an AMO waits for it as for an SC.
+
+The locked load takes the request slot of L1 load port 0 in a cycle after
+one in which load pipe 0 selects no load. That cycle of pipe 0 does not
+count towards the bound of Section 5.4.
 
 =======  ========  ===============================================
 Code     Name      New value
@@ -655,6 +663,16 @@ fixed its value, when R is in the predecessor set, and every older store of
 the thread has drained, when W is in the predecessor set. Stores drain after
 commit and in program order, so W in the successor set needs nothing more.
 FENCE.TSO is treated as RW,RW, and the I and O bits count as R and W.
+
+A tracker is busy from the dispatch of its FENCE until the FENCE has been
+reported and, when its successor set holds R and its predecessor set R or W,
+until the condition above holds. A FENCE without such sets orders nothing
+but still takes a tracker until it is reported. Two FENCEs of one thread in
+one dispatch group share one tracker with the union of their sets.
+
+A load that waits for a FENCE, for an AMO, for an older LR or SC with
+``aq``, or an LR that waits for the head, is not ready in the sense of
+Section 5.4.
 
 8. Observation points
 =====================
