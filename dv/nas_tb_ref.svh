@@ -203,3 +203,127 @@
       else $display("LATENCY forwarded loads 0 (none measured)");
     endfunction
   endclass
+
+  // ===========================================================================
+  // Reference of reservations and AMO results
+  // ===========================================================================
+  // The reservation of each thread is followed from port traffic alone. An
+  // LR's L1 request sets it on the 8-byte granule, and it is cleared by an
+  // invalidation of the line, by an accepted drain of the other thread to
+  // the granule and by the thread's own SC finishing. A clear beats a set in
+  // the same cycle.
+  class nas_atomic_ref;
+    nas_stats  stats;
+
+    bit        resv_set[THREADS];
+    bit [55:0] resv_word[THREADS];
+    longint    resv_at[THREADS];
+    longint    resv_clear[THREADS];
+    string     resv_why[THREADS];
+
+    function new(nas_stats s);
+      stats = s;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int t = 0; t < THREADS; t++) begin
+        resv_set[t]   = 1'b0;
+        resv_clear[t] = NEVER;
+      end
+    endfunction
+
+    function void lr_request(int t, bit [55:0] word, longint c);
+      resv_set[t]   = 1'b1;
+      resv_word[t]  = word;
+      resv_at[t]    = c;
+      resv_clear[t] = NEVER;
+    endfunction
+
+    function void clear(int t, longint c, string why);
+      if (!resv_set[t] || resv_clear[t] != NEVER) return;
+      resv_clear[t] = c;
+      resv_why[t]   = why;
+    endfunction
+
+    function void line_invalidated(bit [49:0] line, longint c);
+      for (int t = 0; t < THREADS; t++)
+        if (resv_word[t][55:6] == line) clear(t, c, "an invalidation of its line");
+    endfunction
+
+    function void drain_accepted(int t, bit [55:0] word, longint c);
+      if (resv_word[1-t] == word) clear(1 - t, c, $sformatf("a drain of thread %0d", t));
+    endfunction
+
+    function void sc_finished(int t, longint c);
+      clear(t, c, "an SC of the thread");
+    endfunction
+
+    // An SC is offered only in a cycle that begins with its reservation
+    // valid on its granule. Invalidations while it waits on the port are
+    // answered with a miss by the L1.
+    function void sc_sent(nas_inst s, longint offered, longint c);
+      int        t;
+      bit [55:0] word;
+      t    = s.op.thread;
+      word = {s.op.addr[55:3], 3'b000};
+      if (!resv_set[t])
+        fail($sformatf("%s sent in cycle %0d with no LR request of its thread before it",
+                       s.describe(), offered));
+      else if (resv_word[t] != word)
+        fail($sformatf("%s sent in cycle %0d while the reservation holds %h", s.describe(),
+                       offered, resv_word[t]));
+      else if (resv_at[t] >= offered)
+        fail($sformatf("%s sent in cycle %0d, no later than the LR request of cycle %0d",
+                       s.describe(), offered, resv_at[t]));
+      else if (resv_clear[t] < offered)
+        fail($sformatf("%s sent in cycle %0d, but its reservation (LR request in cycle %0d) was cleared in cycle %0d by %s",
+                       s.describe(), offered, resv_at[t], resv_clear[t], resv_why[t]));
+      else stats.bump("ref_sc_reservation_checked");
+    endfunction
+
+    // An SC that succeeds had no clear between its LR's request and its
+    // own acceptance.
+    function void sc_acked(nas_inst s, longint c);
+      int t;
+      t = s.op.thread;
+      if (!resv_set[t] || resv_clear[t] <= c)
+        fail($sformatf("%s acked in cycle %0d although its reservation was cleared in cycle %0d",
+                       s.describe(), c, resv_clear[t]));
+    endfunction
+
+    // =========================================================================
+    // AMO results
+    // =========================================================================
+    function bit [63:0] amo_result(bit [3:0] code, bit [1:0] size, bit [63:0] old,
+                                   bit [63:0] operand);
+      bit [63:0] a;
+      bit [63:0] b;
+      bit [63:0] r;
+      bit        word;
+      word = size == 2'd2;
+      a    = word ? {{32{old[31]}}, old[31:0]} : old;
+      b    = word ? {{32{operand[31]}}, operand[31:0]} : operand;
+      case (code)
+        4'd0: r = b;
+        4'd1: r = a + b;
+        4'd2: r = a & b;
+        4'd3: r = a | b;
+        4'd4: r = a ^ b;
+        4'd5: r = ($signed(a) < $signed(b)) ? a : b;
+        4'd6: r = ($signed(a) > $signed(b)) ? a : b;
+        // unsigned compares of a word use its 32 bits only
+        4'd7: r = word ? ((a[31:0] < b[31:0]) ? a : b) : ((a < b) ? a : b);
+        4'd8: r = word ? ((a[31:0] > b[31:0]) ? a : b) : ((a > b) ? a : b);
+        default: begin
+          fail($sformatf("AMO operation %0d is not defined", code));
+          r = old;
+        end
+      endcase
+      return word ? {32'h0, r[31:0]} : r;
+    endfunction
+
+    function bit [63:0] amo_report(bit [1:0] size, bit [63:0] old);
+      return size == 2'd2 ? {{32{old[31]}}, old[31:0]} : old;
+    endfunction
+  endclass
