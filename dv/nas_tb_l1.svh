@@ -2,6 +2,27 @@
 // nas_tb_l1.svh : L1 data cache model and drain checks
 // =============================================================================
 
+  typedef class nas_rob;
+  typedef class nas_atomic_ref;
+  typedef class nas_atomic_inst;
+  typedef class nas_atomic_op;
+
+  // Invalidation sent by the second core. The write it carries is drawn
+  // from the knobs, left out, an increment of the shared counter, or the
+  // given bytes.
+  localparam int INV_KNOBS     = 0;
+  localparam int INV_NO_WRITE  = 1;
+  localparam int INV_INCREMENT = 2;
+  localparam int INV_BYTES     = 3;
+
+  class nas_inv;
+    bit [49:0] line;
+    int        write;
+    bit [55:0] addr;
+    int        bytes;
+    bit [63:0] value;
+  endclass
+
   class nas_dr_resp;
     longint   at;
     bit [1:0] status;
@@ -76,6 +97,37 @@
     bit                dr_overlap;
     bit                dr_hold;
 
+    // models of the ROB and of the reservations, for LR, SC and AMO
+    nas_rob            rob;
+    nas_atomic_ref     aref;
+
+    // invalidations: planned by cycle, deferred by a lock, last per line
+    nas_inv            inv_plan[longint];
+    nas_inv            deferred[$];
+    nas_inv            drv_inv_item;
+    longint            last_inv[bit [49:0]];
+
+    // line lock of an AMO, from its locked hit to its unlocking drain
+    bit                lock_valid;
+    int                lock_thread;
+    bit [49:0]         lock_line;
+    longint            lock_at;
+    nas_atomic_inst    lock_inst;
+    int                lock_stamp[8];
+
+    // SC refused with a miss, resent only after its fill; a retry forced
+    // on the next SC drain by a directed test
+    bit                sc_force_retry;
+    bit                sc_miss[THREADS];
+    int                sc_mshr[THREADS];
+    longint            sc_fill[THREADS];
+
+    // shared counter that the second core increments on invalidations
+    bit                cnt_on;
+    bit [55:0]         cnt_addr;
+    int                cnt_bytes;
+    longint            cnt_remote;
+
     function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s);
       vif        = v;
       knobs      = k;
@@ -110,6 +162,20 @@
       drv_fill   = 1'b0;
       drv_inv    = 1'b0;
       drv_dr_resp = null;
+      reset_atomics();
+    endfunction
+
+    function void reset_atomics();
+      lock_valid     = 1'b0;
+      lock_inst      = null;
+      sc_force_retry = 1'b0;
+      drv_inv_item = null;
+      inv_plan.delete();
+      deferred.delete();
+      for (int t = 0; t < THREADS; t++) begin
+        sc_miss[t] = 1'b0;
+        sc_fill[t] = NEVER;
+      end
     endfunction
 
     // =========================================================================
@@ -218,15 +284,58 @@
       if (dr_hold) drv_dr_ready = 1'b0;
       vif.l1dr_req_ready = drv_dr_ready;
 
-      drv_inv = 1'b0;
-      if (permille(knobs.permille_inv) && recent.size() != 0) begin
-        drv_inv = 1'b1;
-        if (vif.l1dr_req_valid === 1'b1 && pct(knobs.pct_inv_drain))
-          drv_inv_line = vif.l1dr_req_addr[55:6];
-        else drv_inv_line = recent[$urandom_range(recent.size() - 1, 0)];
-      end
+      drive_inval();
       vif.l1inv_valid = drv_inv;
       vif.l1inv_line  = drv_inv ? drv_inv_line : 50'($urandom());
+    endfunction
+
+    // Invalidations deferred by a lock go first once it is released, then
+    // a planned one, then a random one. One that meets the locked line
+    // waits for the unlocking drain.
+    function void drive_inval();
+      nas_inv v;
+      drv_inv      = 1'b0;
+      drv_inv_item = null;
+      v            = null;
+      if (!lock_valid && deferred.size() != 0) begin
+        v = deferred.pop_front();
+        stats.bump("l1_inv_after_unlock");
+        if (inv_plan.exists(cycle)) begin
+          inv_plan[cycle+1] = inv_plan[cycle];
+          inv_plan.delete(cycle);
+        end
+      end else if (inv_plan.exists(cycle)) begin
+        v = inv_plan[cycle];
+        inv_plan.delete(cycle);
+      end else if (permille(knobs.permille_inv) && recent.size() != 0) begin
+        v       = new();
+        v.write = INV_KNOBS;
+        if (vif.l1dr_req_valid === 1'b1 && pct(knobs.pct_inv_drain))
+          v.line = vif.l1dr_req_addr[55:6];
+        else v.line = recent[$urandom_range(recent.size() - 1, 0)];
+      end
+      if (v != null && lock_valid && v.line == lock_line) begin
+        deferred.push_back(v);
+        stats.bump("l1_inv_deferred");
+        v = null;
+      end
+      if (v == null) return;
+      drv_inv      = 1'b1;
+      drv_inv_line = v.line;
+      drv_inv_item = v;
+    endfunction
+
+    function void plan_inval(longint at, bit [49:0] line, int write, bit [55:0] addr = 56'h0,
+                             int bytes = 0, bit [63:0] value = 64'h0);
+      nas_inv v;
+      v       = new();
+      v.line  = line;
+      v.write = write;
+      v.addr  = addr;
+      v.bytes = bytes;
+      v.value = value;
+      while (inv_plan.exists(at)) at++;
+      inv_plan[at] = v;
     endfunction
 
     // =========================================================================
@@ -234,23 +343,35 @@
     // =========================================================================
     function void sample_loads();
       nas_l1_req req[PIPES];
+      bit        lock[PIPES];
       bit [1:0]  sel;
       sel = vif.obs_sel;
       for (int p = 0; p < PIPES; p++) begin
-        req[p] = null;
+        req[p]  = null;
+        lock[p] = 1'b0;
         if (vif.l1ld_req_valid[p] !== 1'b1) continue;
         req[p]        = new();
         req[p].at     = cycle;
         req[p].pipe   = p;
         req[p].thread = vif.l1ld_req_thread[p];
         req[p].word   = vif.l1ld_req_addr[56*p+:56];
-        if (vif.l1ld_req_lock[p] !== 1'b0) fail($sformatf("l1ld_req_lock[%0d] is set", p));
+        if (vif.l1ld_req_lock[p] !== 1'b0 && vif.l1ld_req_lock[p] !== 1'b1)
+          fail($sformatf("l1ld_req_lock[%0d] is unknown", p));
+        lock[p] = vif.l1ld_req_lock[p] === 1'b1;
         if (req[p].word[2:0] != 3'd0)
           fail($sformatf("l1ld_req_addr[%0d] %h has bits 2 to 0 set", p, req[p].word));
-        if (!prev_sel[p])
+        // A locked load of an AMO need not come from the load select.
+        if (!lock[p] && !prev_sel[p])
           fail($sformatf("L1 request on pipe %0d without a select on that pipe in the previous cycle", p));
         if (!line_present(req[p].word[55:6])) req[p].status = ST_MISS;
-        else if (pct(knobs.pct_ld_replay)) req[p].status = ST_REPLAY;
+        else if (lock[p] && drv_inv && drv_inv_line == req[p].word[55:6]) begin
+          // The line is lost in this cycle, so a locked read cannot keep it.
+          req[p].status = ST_MISS;
+          stats.bump("l1_lock_inval_same_cycle");
+        end else if (lock[p] && lock_valid) begin
+          req[p].status = ST_REPLAY;
+          stats.bump("l1_lock_busy");
+        end else if (pct(knobs.pct_ld_replay)) req[p].status = ST_REPLAY;
         else req[p].status = ST_HIT;
         touch(req[p].word[55:6]);
       end
@@ -290,7 +411,78 @@
         ld_hist[p].push_back(req[p]);
         if (ld_hist[p].size() > 24) void'(ld_hist[p].pop_front());
       end
+      for (int p = 0; p < PIPES; p++) begin
+        if (req[p] == null) continue;
+        if (lock[p]) locked_request(req[p]);
+        else lr_request(req[p]);
+      end
       for (int p = 0; p < PIPES; p++) prev_sel[p] = sel[p];
+    endfunction
+
+    // =========================================================================
+    // LR requests and locked loads
+    // =========================================================================
+    // A request of a thread whose head is an LR with its address, to the
+    // LR's word, is taken as the LR's and sets the reservation. A younger
+    // load to the same word cannot be told apart and sets it too, which
+    // only makes the SC check more lenient.
+    function void lr_request(nas_l1_req r);
+      nas_atomic_inst a;
+      a = rob.head_of(int'(r.thread), KIND_LR);
+      if (a == null || a.op.trap || !a.op_sent || a.op_cycle >= cycle) return;
+      if (r.word != {a.op.addr[55:3], 3'b000}) return;
+      aref.lr_request(int'(r.thread), r.word, cycle);
+      stats.bump("l1_lr_request");
+    endfunction
+
+    // A locked request belongs to the AMO at the head of its thread. A hit
+    // locks the line and fixes the old value and the new one.
+    function void locked_request(nas_l1_req r);
+      int             t;
+      nas_atomic_inst a;
+      nas_atomic_op   aop;
+      bit [55:0]      addr;
+      bit [63:0]      old;
+      t         = int'(r.thread);
+      r.matched = 1'b1;
+      a         = rob.head_of(t, KIND_AMO);
+      stats.bump("l1_locked_request");
+      if (a == null || !a.op_sent || !a.data_sent || a.op_cycle >= cycle || a.data_cycle >= cycle) begin
+        fail($sformatf("locked L1 request of thread %0d to %h, but the thread's head is no AMO with its address and data",
+                       t, r.word));
+        return;
+      end
+      aop  = rob.aop_of(a.op);
+      addr = a.op.addr[55:0];
+      if (a.op.trap) fail($sformatf("%s, which traps, made a locked L1 request", a.describe()));
+      if (r.word != {addr[55:3], 3'b000})
+        fail($sformatf("%s made a locked request to %h", a.describe(), r.word));
+      if (a.locked)
+        fail($sformatf("%s made another locked request after its locked load hit in cycle %0d",
+                       a.describe(), a.lock_at));
+      if (!drained(t))
+        fail($sformatf("%s made its locked request before the older stores of its thread drained",
+                       a.describe()));
+      case (r.status)
+        ST_MISS: stats.bump("amo_lock_miss");
+        ST_REPLAY: stats.bump("amo_lock_replay");
+        default: ;
+      endcase
+      if (r.status != ST_HIT) return;
+      old = r.data >> (8 * addr[2:0]);
+      if (a.op.size == 2'd2) old = {32'h0, old[31:0]};
+      lock_valid  = 1'b1;
+      lock_thread = t;
+      lock_line   = addr[55:6];
+      lock_at     = cycle;
+      lock_inst   = a;
+      for (int k = 0; k < a.op.bytes(); k++) lock_stamp[k] = stamp_of(addr + 56'(k));
+      a.locked    = 1'b1;
+      a.lock_at   = cycle;
+      a.old_value = old;
+      a.op.data   = aref.amo_result(aop.amo_op, a.op.size, old, aop.operand);
+      stats.bump("amo_lock_hit");
+      log($sformatf("locked hit of %s old %h new %h", a.describe(), old, a.op.data));
     endfunction
 
     // Most recent unmatched request of a writeback, at least three cycles old.
@@ -313,20 +505,58 @@
     function void sample_inval();
       bit [55:0] a;
       int        n;
+      int        write;
       if (!drv_inv) return;
       stats.bump("l1_invalidate");
-      present[drv_inv_line] = 1'b0;
-      if (pct(knobs.pct_remote)) begin
-        n = draw(1, 8);
-        for (int i = 0; i < n; i++) begin
-          a         = {drv_inv_line, 6'($urandom())};
-          mem[a]    = 8'($urandom());
-          mem_stamp[a] = next_stamp;
-          remote[a] = 1'b1;
+      present[drv_inv_line]  = 1'b0;
+      last_inv[drv_inv_line] = cycle;
+      aref.line_invalidated(drv_inv_line, cycle);
+      write = drv_inv_item.write;
+      // random writes never touch the shared counter, which is only counted up
+      if (write == INV_KNOBS && cnt_on && drv_inv_line == cnt_addr[55:6])
+        write = pct(knobs.pct_remote) ? INV_INCREMENT : INV_NO_WRITE;
+      case (write)
+        INV_KNOBS:
+          if (pct(knobs.pct_remote)) begin
+            n = draw(1, 8);
+            for (int i = 0; i < n; i++) begin
+              a         = {drv_inv_line, 6'($urandom())};
+              mem[a]    = 8'($urandom());
+              mem_stamp[a] = next_stamp;
+              remote[a] = 1'b1;
+            end
+            next_stamp++;
+            stats.bump("l1_remote_write");
+          end
+        INV_INCREMENT: begin
+          bit [63:0] v;
+          v = read_value(cnt_addr, cnt_bytes) + 64'd1;
+          write_remote(cnt_addr, cnt_bytes, v);
+          cnt_remote++;
+          stats.bump("l1_remote_increment");
         end
-        next_stamp++;
-        stats.bump("l1_remote_write");
+        INV_BYTES: begin
+          write_remote(drv_inv_item.addr, drv_inv_item.bytes, drv_inv_item.value);
+          stats.bump("l1_remote_write");
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function bit [63:0] read_value(bit [55:0] a, int bytes);
+      bit [63:0] v;
+      v = 64'h0;
+      for (int k = 0; k < bytes; k++) v[8*k+:8] = read_byte(a + 56'(k));
+      return v;
+    endfunction
+
+    function void write_remote(bit [55:0] a, int bytes, bit [63:0] v);
+      for (int k = 0; k < bytes; k++) begin
+        mem[a+56'(k)]       = v[8*k+:8];
+        mem_stamp[a+56'(k)] = next_stamp;
+        remote[a+56'(k)]    = 1'b1;
       end
+      next_stamp++;
     endfunction
 
     // =========================================================================
@@ -339,9 +569,11 @@
       stats.bump("l1_fill");
       mshr_busy[m] = 1'b0;
       present[mshr_line[m]] = 1'b1;
-      for (int t = 0; t < THREADS; t++)
+      for (int t = 0; t < THREADS; t++) begin
         if (refused[t] && refused_miss[t] && refused_mshr[t] == m && refused_fill[t] == NEVER)
           refused_fill[t] = cycle;
+        if (sc_miss[t] && sc_mshr[t] == m && sc_fill[t] == NEVER) sc_fill[t] = cycle;
+      end
     endfunction
 
     // =========================================================================
@@ -409,10 +641,41 @@
       prev_mask   = m;
       prev_kind   = kind;
       if (!v) return;
-      if (kind != 2'd0) fail($sformatf("l1dr_req_kind is %0d", kind));
+      if ($isunknown(kind) || kind == 2'd3) fail($sformatf("l1dr_req_kind is %b", kind));
       if (a[2:0] != 3'd0) fail($sformatf("l1dr_req_addr %h has bits 2 to 0 set", a));
       if (!drv_dr_ready) return;
-      accept_drain(int'(t), a, d, m);
+
+      // While an AMO holds its lock the block sends no other drain. One
+      // already waiting on the port when the block saw the locked hit must
+      // still be held to its acceptance.
+      if (lock_valid && !(kind == 2'd2 && int'(t) == lock_thread) && hold_start > lock_at + 2)
+        fail($sformatf("drain of thread %0d (kind %0d, %h) sent in cycle %0d while the AMO of thread %0d holds its lock (locked load in cycle %0d)",
+                       t, kind, a, hold_start, lock_thread, lock_at));
+      aref.drain_accepted(int'(t), a, cycle);
+      case (kind)
+        2'd1: accept_sc(int'(t), a, d, m);
+        2'd2: accept_unlock(int'(t), a, d, m);
+        default: accept_drain(int'(t), a, d, m);
+      endcase
+    endfunction
+
+    // A drain to a line that is absent, or that was invalidated since the
+    // request was first offered, is answered with a miss.
+    function bit drain_misses(bit [49:0] line);
+      if (!line_present(line)) return 1'b1;
+      return last_inv.exists(line) && last_inv[line] >= hold_start;
+    endfunction
+
+    function void take_turn(int t);
+      for (int u = 0; u < THREADS; u++) begin
+        if (u == t) continue;
+        if (eligible(u)) starve[u]++;
+        else starve[u] = 0;
+        if (starve[u] > 2)
+          fail($sformatf("thread %0d has waited %0d drains of thread %0d without a turn",
+                         u, starve[u], t));
+      end
+      starve[t] = 0;
     endfunction
 
     function void accept_drain(int t, bit [55:0] a, bit [63:0] d, bit [7:0] m);
@@ -425,17 +688,7 @@
       r.thread = t;
       stats.bump("l1_drain_accept");
       touch(a[55:6]);
-
-      // turns between the threads
-      for (int u = 0; u < THREADS; u++) begin
-        if (u == t) continue;
-        if (eligible(u)) starve[u]++;
-        else starve[u] = 0;
-        if (starve[u] > 2)
-          fail($sformatf("thread %0d has waited %0d drains of thread %0d without a turn",
-                         u, starve[u], t));
-      end
-      starve[t] = 0;
+      take_turn(t);
 
       if (refused[t] && drv_dr_resp != null && drv_dr_resp.thread == t &&
           drv_dr_resp.status != ST_ACK && drv_dr_resp.refusal == refusal_id[t])
@@ -498,7 +751,7 @@
       r.idx   = send_ptr[t];
       r.store = s;
       if (drv_inv && drv_inv_line == a[55:6]) stats.bump("l1_drain_inv_same_cycle");
-      if (!line_present(a[55:6])) r.status = ST_MISS;
+      if (drain_misses(a[55:6])) r.status = ST_MISS;
       else if (pct(knobs.pct_dr_retry)) r.status = ST_RETRY;
       else r.status = ST_ACK;
       if (r.status == ST_MISS) begin
@@ -536,6 +789,137 @@
       log($sformatf("drain answer %0d for %s", r.status, s.describe()));
     endfunction
 
+    // =========================================================================
+    // SC drains
+    // =========================================================================
+    // An SC drain comes from the SC at the head of its thread, once the older
+    // stores have drained and only while the reservation holds. Its refusal
+    // does not make the L1 refuse the thread's later drains.
+    function void accept_sc(int t, bit [55:0] a, bit [63:0] d, bit [7:0] m);
+      nas_dr_resp     r;
+      nas_atomic_inst s;
+      r         = new();
+      r.at      = cycle + 2;
+      r.thread  = t;
+      r.refusal = 0;
+      stats.bump("l1_drain_accept");
+      touch(a[55:6]);
+      take_turn(t);
+      s = rob.head_of(t, KIND_SC);
+      if (s == null) begin
+        fail($sformatf("SC drain of thread %0d (%h %h %h) while the thread's head is no SC", t, a,
+                       d, m));
+        return;
+      end
+      log($sformatf("SC drain accepted %s %h %h %h", s.describe(), a, d, m));
+      if (s.op.trap) fail($sformatf("%s, which traps, was sent to the L1", s.describe()));
+      if (!s.op_sent || !s.data_sent || s.op_cycle >= hold_start || s.data_cycle >= hold_start)
+        fail($sformatf("%s was sent before its address and data arrived", s.describe()));
+      if (!payload_matches(s, a, d, m)) begin
+        fail($sformatf("SC drain of thread %0d is %h %h %h, expected %s data %h", t, a, d, m,
+                       s.describe(), s.op.data));
+        return;
+      end
+      if (s.wrote) begin
+        fail($sformatf("%s was sent again after its drain was acked in cycle %0d", s.describe(),
+                       s.ack_cycle));
+        return;
+      end
+      if (!drained(t))
+        fail($sformatf("%s was sent before the older stores of its thread drained", s.describe()));
+      if (sc_miss[t] && (sc_fill[t] == NEVER || sc_fill[t] > cycle))
+        fail($sformatf("%s was sent again before the fill of MSHR %0d", s.describe(), sc_mshr[t]));
+      if (s.sends != 0) stats.bump("sc_resend");
+      sc_miss[t] = 1'b0;
+      aref.sc_sent(s, hold_start, cycle);
+      s.sends++;
+      s.accept_at = cycle;
+      if (!s.drain_seen) begin
+        s.drain_seen        = 1'b1;
+        s.first_drain_cycle = cycle;
+      end
+
+      if (drain_misses(a[55:6])) r.status = ST_MISS;
+      else if (pct(knobs.pct_dr_retry) || sc_force_retry) r.status = ST_RETRY;
+      else r.status = ST_ACK;
+      sc_force_retry = 1'b0;
+      if (r.status == ST_MISS) begin
+        int mm;
+        mm = mshr_for(a[55:6], cycle + 2);
+        if (mm < 0) r.status = ST_RETRY;
+        else begin
+          r.mshr     = 4'(mm);
+          sc_miss[t] = 1'b1;
+          sc_mshr[t] = mm;
+          sc_fill[t] = NEVER;
+        end
+      end
+      if (r.status == ST_ACK) begin
+        aref.sc_acked(s, cycle);
+        write_bytes(s);
+        stats.bump("l1_sc_ack");
+      end else stats.bump(r.status == ST_MISS ? "l1_sc_miss" : "l1_sc_retry");
+      r.store = s;
+      dr_pend.push_back(r);
+    endfunction
+
+    function void write_bytes(nas_inst s);
+      for (int i = 0; i < s.op.bytes(); i++) begin
+        bit [55:0] b;
+        b            = s.op.addr[55:0] + 56'(i);
+        mem[b]       = s.op.data[8*i+:8];
+        mem_stamp[b] = next_stamp;
+        if (remote.exists(b)) remote.delete(b);
+      end
+      s.write_stamp = next_stamp;
+      s.wrote       = 1'b1;
+      next_stamp++;
+    endfunction
+
+    // =========================================================================
+    // Unlocking drains of AMOs
+    // =========================================================================
+    // The unlocking drain writes the new value, is always acked and releases
+    // the line. No write may have reached the AMO's bytes since its locked
+    // read.
+    function void accept_unlock(int t, bit [55:0] a, bit [63:0] d, bit [7:0] m);
+      nas_dr_resp     r;
+      nas_atomic_inst s;
+      r         = new();
+      r.at      = cycle + 2;
+      r.thread  = t;
+      r.status  = ST_ACK;
+      r.refusal = 0;
+      stats.bump("l1_drain_accept");
+      touch(a[55:6]);
+      if (!lock_valid || lock_thread != t) begin
+        fail($sformatf("unlocking drain of thread %0d (%h %h %h) with no locked load of that thread",
+                       t, a, d, m));
+        return;
+      end
+      s = lock_inst;
+      log($sformatf("unlocking drain accepted %s %h %h %h", s.describe(), a, d, m));
+      if (!payload_matches(s, a, d, m))
+        fail($sformatf("unlocking drain of %s is %h %h %h, expected the new value %h (old %h)",
+                       s.describe(), a, d, m, s.op.data, s.old_value));
+      for (int k = 0; k < s.op.bytes(); k++)
+        if (stamp_of(s.op.addr[55:0] + 56'(k)) != lock_stamp[k]) begin
+          fail($sformatf("byte %h of %s was written between its locked load (cycle %0d) and its unlocking drain",
+                         s.op.addr[55:0] + 56'(k), s.describe(), lock_at));
+          break;
+        end
+      write_bytes(s);
+      s.drain_seen        = 1'b1;
+      s.first_drain_cycle = cycle;
+      s.unlocked          = 1'b1;
+      s.unlock_at         = cycle;
+      lock_valid          = 1'b0;
+      lock_inst           = null;
+      r.store             = s;
+      dr_pend.push_back(r);
+      stats.bump("amo_unlock");
+    endfunction
+
     function void sample_drain_resp();
       nas_dr_resp r;
       r = drv_dr_resp;
@@ -556,6 +940,7 @@
     endfunction
 
     function bit idle();
-      return dr_pend.size() == 0 && ld_pend[0].size() == 0 && ld_pend[1].size() == 0;
+      return dr_pend.size() == 0 && ld_pend[0].size() == 0 && ld_pend[1].size() == 0 &&
+             !lock_valid && deferred.size() == 0;
     endfunction
   endclass

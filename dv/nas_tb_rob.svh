@@ -2,12 +2,72 @@
 // nas_tb_rob.svh : dispatch, operand and ROB model with port checks
 // =============================================================================
 
+  // ===========================================================================
+  // LR, SC, AMO and FENCE ops
+  // ===========================================================================
+  // op.data holds the bytes the op writes. For an AMO it becomes the new
+  // value once the locked load has hit, while operand keeps the register
+  // value sent on the store-data port.
+  class nas_atomic_op extends nas_op;
+    bit [3:0]  amo_op;
+    bit        aq;
+    bit        rl;
+    bit [3:0]  fence_pred;
+    bit [3:0]  fence_succ;
+    bit [63:0] operand;
+    nas_op     data_src;
+    bit [63:0] data_add;
+  endclass
+
+  class nas_atomic_inst extends nas_inst;
+    longint    head_at;
+    bit        locked;
+    longint    lock_at;
+    bit [63:0] old_value;
+    bit        unlocked;
+    longint    unlock_at;
+    int        sends;
+    longint    accept_at;
+    bit [63:0] cmpl_value;
+    bit        sc_ok;
+
+    function new(nas_op o, int s);
+      super.new(o, s);
+      head_at   = NEVER;
+      lock_at   = NEVER;
+      unlock_at = NEVER;
+      accept_at = NEVER;
+    endfunction
+  endclass
+
+  function automatic bit takes_lq(nas_inst x);
+    return x.op.kind == KIND_LOAD || x.op.kind == KIND_LR;
+  endfunction
+
+  function automatic bit takes_sq(nas_inst x);
+    return x.op.kind == KIND_STORE || x.op.kind == KIND_SC || x.op.kind == KIND_AMO;
+  endfunction
+
+  function automatic bit has_operands(nas_inst x);
+    return x.op.kind != KIND_FENCE;
+  endfunction
+
+  // FENCE sets {I,O,R,W}, with I counted as R and O as W
+  function automatic bit fence_reads(bit [3:0] set);
+    return set[3] || set[1];
+  endfunction
+
+  function automatic bit fence_writes(bit [3:0] set);
+    return set[2] || set[0];
+  endfunction
+
   class nas_rob;
     virtual nas_lsu_if vif;
     nas_knobs          knobs;
     nas_stats          stats;
     nas_l1             l1;
     nas_ref            rf;
+    nas_atomic_ref     aref;
 
     // programs
     nas_op             prog[THREADS][$];
@@ -71,12 +131,18 @@
     nas_inst           cmpl_store;
     nas_inst           stale_wait[THREADS][$];
 
+    // committed ops of each thread, newest last, for the ordering rules
+    nas_inst           done[THREADS][$];
+
     function new(virtual nas_lsu_if v, nas_knobs k, nas_stats s, nas_l1 l, nas_ref r);
       vif   = v;
       knobs = k;
       stats = s;
       l1    = l;
       rf    = r;
+      aref  = new(s);
+      l.rob  = this;
+      l.aref = aref;
       for (int t = 0; t < THREADS; t++) begin
         last_tag[t]   = 8'($urandom());
         disp_limit[t] = 1 << 30;
@@ -97,6 +163,7 @@
         prev_flush[t]        = 1'b0;
         ready_low_at[t]      = -1;
         stale_wait[t].delete();
+        done[t].delete();
         truncate_on_flush[t] = 1'b0;
         hold_commit[t]       = 1'b0;
         withhold[t]          = 1'b0;
@@ -123,6 +190,7 @@
       drv_flush      = 1'b0;
       ordf_transfers = 0;
       last_progress  = cycle;
+      if (aref != null) aref.reset();
     endfunction
 
     // =========================================================================
@@ -130,8 +198,17 @@
     // =========================================================================
     function nas_op add_op(int t, bit [2:0] kind, bit [1:0] size, bit sign, bit [63:0] addr,
                            bit [63:0] data, bit [63:0] pc, int gap = 1);
-      nas_op op;
-      op        = new();
+      nas_op        op;
+      nas_atomic_op aop;
+      if (kind >= KIND_LR && kind <= KIND_FENCE) begin
+        aop = new();
+        op  = aop;
+        // LR, SC and AMO come in words and doublewords only
+        if (kind != KIND_FENCE && size < 2'd2) begin
+          size = 2'(2 + $urandom_range(1, 0));
+          addr = addr & ~((64'd1 << size) - 64'd1);
+        end
+      end else op = new();
       op.thread = t;
       op.index  = prog[t].size();
       op.kind   = kind;
@@ -140,10 +217,52 @@
       op.pc     = pc;
       op.data   = data;
       op.set_addr(addr);
+      if (aop != null) begin
+        aop.operand    = data;
+        aop.amo_op     = 4'($urandom_range(8, 0));
+        aop.aq         = 1'($urandom());
+        aop.rl         = 1'($urandom());
+        aop.fence_pred = 4'($urandom());
+        aop.fence_succ = 4'($urandom());
+        atomic_trap(aop);
+      end
       last_tag[t] = last_tag[t] + 8'(gap);
       op.tag      = last_tag[t];
       prog[t].push_back(op);
       return op;
+    endfunction
+
+    // Traps of Section 7.3: a misaligned LR, SC or AMO takes cause 6, an
+    // address beyond the physical range the cause of a load or a store.
+    function void atomic_trap(nas_atomic_op op);
+      op.trap  = 1'b0;
+      op.cause = 4'h0;
+      if (op.kind == KIND_FENCE) return;
+      if (op.addr[63:56] != 8'h0) begin
+        op.trap  = 1'b1;
+        op.cause = (op.kind == KIND_LR) ? CAUSE_LD_FAULT : CAUSE_ST_FAULT;
+      end else if ((op.addr & ((64'd1 << op.size) - 64'd1)) != 64'd0) begin
+        op.trap  = 1'b1;
+        op.cause = CAUSE_ST_MISALIGN;
+      end
+    endfunction
+
+    function nas_atomic_op aop_of(nas_op op);
+      nas_atomic_op a;
+      if (op == null || !$cast(a, op)) return null;
+      return a;
+    endfunction
+
+    function nas_atomic_inst ai_of(nas_inst x);
+      nas_atomic_inst a;
+      if (x == null || !$cast(a, x)) return null;
+      return a;
+    endfunction
+
+    // The head of thread t when it is a live op of the given kind
+    function nas_atomic_inst head_of(int t, bit [2:0] kind);
+      if (rob[t].size() == 0 || rob[t][0].op.kind != kind) return null;
+      return ai_of(rob[t][0]);
     endfunction
 
     function bit thread_done(int t);
@@ -205,11 +324,33 @@
         vif.disp_signed[s]         = op.sign;
         vif.disp_pc[64*s+:64]      = op.pc;
         vif.disp_rob_tag[8*s+:8]   = op.tag;
+        drive_atomic_fields(s, aop_of(op));
       end
     endfunction
 
+    function void drive_atomic_fields(int s, nas_atomic_op op);
+      if (op == null) return;
+      vif.disp_amo_op[4*s+:4]     = op.amo_op;
+      vif.disp_aq[s]              = op.aq;
+      vif.disp_rl[s]              = op.rl;
+      vif.disp_fence_pred[4*s+:4] = op.fence_pred;
+      vif.disp_fence_succ[4*s+:4] = op.fence_succ;
+    endfunction
+
+    // Entry still held at cycle c. A load or LR holds its LQ entry until
+    // commit, a store until its drain ack, an AMO until the ack of its
+    // unlocking drain, and an SC until that ack or its completion, whichever
+    // comes first. A flushed op frees its entry two cycles after the flush.
+    function bit holds(nas_inst x, longint c);
+      if (x.flushed && x.flush_cycle + 2 <= c) return 1'b0;
+      if (takes_lq(x)) return !(x.committed && x.commit_cycle <= c);
+      if (x.acked && x.ack_cycle <= c) return 1'b0;
+      if (x.op.kind == KIND_SC && x.cmpl_done && x.cmpl_cycle <= c) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function bit entry_free(nas_inst owner, longint c);
-      return owner == null || !owner.holds_entry(c);
+      return owner == null || !holds(owner, c);
     endfunction
 
     function void check_capacity(longint c);
@@ -267,7 +408,7 @@
         x.has_idx    = 1'b1;
         log($sformatf("response slot %0d lq %0d sq %0d for %s", s, vif.disp_resp_lq_idx[6*s+:6],
                       vif.disp_resp_sq_idx[6*s+:6], x.describe()));
-        if (x.is_load()) begin
+        if (takes_lq(x)) begin
           x.idx = int'(vif.disp_resp_lq_idx[6*s+:6]);
           if (!entry_free(lq_owner[x.idx], x.acc_cycle))
             fail($sformatf("LQ entry %0d given to %s while %s holds it", x.idx, x.describe(),
@@ -275,7 +416,7 @@
           lq_owner[x.idx] = x;
           lq_hist[x.idx].push_back(x);
           if (lq_hist[x.idx].size() > 8) void'(lq_hist[x.idx].pop_front());
-        end else if (x.is_store()) begin
+        end else if (takes_sq(x)) begin
           x.idx = int'(vif.disp_resp_sq_idx[6*s+:6]);
           if (x.idx >= SQ_ENTRIES) begin
             fail($sformatf("SQ index %0d out of range for %s", x.idx, x.describe()));
@@ -291,18 +432,22 @@
           if (vif.disp_resp_lq_idx[6*s+:6] !== 6'd0 || vif.disp_resp_sq_idx[6*s+:6] !== 6'd0)
             fail($sformatf("index fields of %s are not zero", x.describe()));
         end
-        if (x.op.is_mem()) begin
-          int t;
+        if (has_operands(x)) begin
+          int           t;
+          nas_atomic_op aop;
           t            = x.op.thread;
+          aop          = aop_of(x.op);
           x.op_pending = 1'b1;
           x.op_due     = cycle + 1 + pick_delay(x.op.op_delay,
-                                                x.is_load() ? knobs.ld_delay_max
+                                                takes_lq(x) ? knobs.ld_delay_max
                                                             : knobs.st_addr_delay_max);
-          if (x.is_load()) ld_wait.push_back(x);
+          if (takes_lq(x)) ld_wait.push_back(x);
           else st_wait.push_back(x);
-          if (x.is_store()) begin
+          if (takes_sq(x)) begin
             x.data_pending = 1'b1;
             x.data_due     = cycle + 1 + pick_delay(x.op.data_delay, knobs.st_data_delay_max);
+            // the value of an SC computed from its LR waits for the LR
+            if (aop != null && aop.data_src != null) x.data_due = NEVER;
             sd_wait.push_back(x);
           end
           if (withhold[t]) begin
@@ -337,7 +482,11 @@
           continue;
         end
         serial++;
-        x           = new(op, serial);
+        if (aop_of(op) != null) begin
+          nas_atomic_inst a;
+          a = new(op, serial);
+          x = a;
+        end else x = new(op, serial);
         x.acc_cycle = cycle;
         if (live[t][op.tag] != null)
           fail($sformatf("testbench reused live tag %0d of thread %0d", op.tag, t));
@@ -381,7 +530,7 @@
     // a new op with the same tag into the same entry.
     function bit stale_allowed(nas_inst x);
       nas_inst h[$];
-      if (x.is_load()) h = lq_hist[x.idx];
+      if (takes_lq(x)) h = lq_hist[x.idx];
       else h = sq_hist[x.idx];
       foreach (h[i])
         if (h[i].serial > x.serial && h[i].op.thread == x.op.thread && h[i].op.tag == x.op.tag)
@@ -398,12 +547,11 @@
 
     function void note_stale(nas_inst x);
       nas_inst owner;
-      owner = x.is_load() ? lq_owner[x.idx] : sq_owner[x.idx];
+      owner = takes_lq(x) ? lq_owner[x.idx] : sq_owner[x.idx];
       stats.bump("operand_stale_sent");
-      if (owner != null && owner != x && owner.op.thread != x.op.thread &&
-          owner.holds_entry(cycle))
+      if (owner != null && owner != x && owner.op.thread != x.op.thread && holds(owner, cycle))
         stats.bump("operand_stale_other_thread_entry");
-      else if (owner != null && owner != x && owner.holds_entry(cycle))
+      else if (owner != null && owner != x && holds(owner, cycle))
         stats.bump("operand_stale_same_thread_entry");
     endfunction
 
@@ -448,8 +596,38 @@
       end
     endfunction
 
+    // An SC whose value comes from its LR gets it once the LR has written
+    // back. A flushed one sends nothing, because its value is unknown.
+    function void link_sc_data();
+      foreach (sd_wait[i]) begin
+        nas_inst      x;
+        nas_atomic_op aop;
+        nas_inst      src;
+        x   = sd_wait[i];
+        aop = aop_of(x.op);
+        if (aop == null || aop.data_src == null || !x.data_pending || x.data_due != NEVER)
+          continue;
+        if (x.flushed) begin
+          x.data_pending = 1'b0;
+          continue;
+        end
+        src = aop.data_src.last_inst;
+        if (src == null || src.flushed || !src.wb_done || src.wb_trap) continue;
+        aop.operand = src.wb_data + aop.data_add;
+        aop.data    = aop.operand;
+        x.data_due  = cycle + longint'(draw(0, 2));
+      end
+    endfunction
+
+    function bit [63:0] data_operand(nas_inst x);
+      nas_atomic_op aop;
+      aop = aop_of(x.op);
+      return aop != null ? aop.operand : x.op.data;
+    endfunction
+
     function void drive_operands();
       nas_inst got[$];
+      link_sc_data();
       vif.ldop_valid   = '0;
       vif.ldop_lq_idx  = 12'($urandom());
       vif.ldop_thread  = 2'($urandom());
@@ -493,7 +671,7 @@
         vif.stdata_sq_idx  = 6'(got[0].idx);
         vif.stdata_thread  = 1'(got[0].op.thread);
         vif.stdata_rob_tag = got[0].op.tag;
-        vif.stdata_data    = got[0].op.data;
+        vif.stdata_data    = data_operand(got[0]);
         if (got[0].op.size != 2'd3)
           vif.stdata_data = vif.stdata_data ^ (rand64() << (8 * got[0].op.bytes()));
       end
@@ -542,9 +720,8 @@
       int t;
       t = x.op.thread;
       if (x.trapped()) return 1'b0;
-      if (x.is_load() && !(x.wb_done && !x.wb_trap)) return 1'b0;
-      if (x.is_store() && !(x.cmpl_done && !x.cmpl_trap)) return 1'b0;
-      if (!x.op.is_mem()) return 1'b0;
+      if (takes_lq(x) && !(x.wb_done && !x.wb_trap)) return 1'b0;
+      if (!takes_lq(x) && !(x.cmpl_done && !x.cmpl_trap)) return 1'b0;
       if (ov && tag_younger_eq(x.op.tag, otag)) return 1'b0;
       // no commit of the thread after a transfer until its answering flush
       if (answer_wait[t]) return 1'b0;
@@ -616,11 +793,11 @@
           x = rob[t][i];
           if (n == SLOTS || i >= SLOTS) break;
           if (!committable(x, ov[t], otag[t])) break;
-          if (x.is_store() && stores != 0) break;
+          if (takes_sq(x) && stores != 0) break;
           if (!pct(knobs.pct_commit)) break;
           drv_cmt[n] = x;
           n++;
-          if (x.is_store()) stores++;
+          if (takes_sq(x)) stores++;
         end
       end
 
@@ -638,8 +815,11 @@
         vif.cmt_rob_tag[8*s+:8]  = drv_cmt[s].op.tag;
       end
       for (int t = 0; t < THREADS; t++) begin
+        nas_atomic_inst a;
         vif.head_valid[t]          = rob[t].size() != 0;
-        vif.head_rob_tag[8*t+:8]   = rob[t].size() != 0 ? rob[t][0].op.tag : 8'h0;
+        vif.head_rob_tag[8*t+:8]   = rob[t].size() != 0 ? rob[t][0].op.tag : 8'($urandom());
+        a = rob[t].size() != 0 ? ai_of(rob[t][0]) : null;
+        if (a != null && a.head_at == NEVER) a.head_at = cycle;
       end
     endfunction
 
@@ -673,7 +853,7 @@
                          p, t, tag));
           continue;
         end
-        if (!x.is_load()) begin
+        if (!takes_lq(x)) begin
           fail($sformatf("writeback on pipe %0d names %s", p, x.describe()));
           continue;
         end
@@ -700,6 +880,7 @@
           if (trap && data != 64'h0)
             fail($sformatf("trap writeback of %s carries data %h", x.describe(), data));
           if (trap) stats.bump("wb_trap");
+          if (trap && x.op.kind == KIND_LR) stats.bump($sformatf("wb_trap_lr_cause%0d", cause));
           continue;
         end
         if (trap) begin
@@ -719,6 +900,110 @@
         if (x.wb_req.at <= x.op_cycle)
           fail($sformatf("%s wrote back from an L1 request made before its operands arrived",
                          x.describe()));
+        if (x.op.kind == KIND_LR) check_lr_start(x);
+        check_load_order(x);
+      end
+    endfunction
+
+    // An LR reads the L1 at the head of its thread, after the thread's older
+    // stores have drained. Only the request that its writeback answers is
+    // known, so an earlier request that missed is not checked.
+    function void check_lr_start(nas_inst x);
+      nas_atomic_inst a;
+      nas_l1_req      r;
+      int             t;
+      a = ai_of(x);
+      r = x.wb_req;
+      t = x.op.thread;
+      stats.bump("lr_value");
+      if (r.at < a.head_at)
+        fail($sformatf("%s made its L1 request in cycle %0d, before it was at the head (cycle %0d)",
+                       x.describe(), r.at, a.head_at));
+      if (l1.cs[t].size() != 0) begin
+        nas_inst s;
+        s = l1.cs[t][l1.cs[t].size()-1];
+        if (!(s.wrote && s.acked && s.ack_cycle - 2 < r.at))
+          fail($sformatf("%s read the L1 in cycle %0d before the older %s had drained",
+                         x.describe(), r.at, s.describe()));
+      end
+    endfunction
+
+    // Older ops of the thread, committed ones included, oldest first
+    function void older_ops(nas_inst x, output nas_inst older[$]);
+      int t;
+      t = x.op.thread;
+      older.delete();
+      for (int i = 0; i < done[t].size(); i++)
+        if (done[t][i].op.index < x.op.index) older.push_back(done[t][i]);
+      for (int i = 0; i < rob[t].size(); i++)
+        if (rob[t][i].op.index < x.op.index) older.push_back(rob[t][i]);
+    endfunction
+
+    // Selection rules of Section 7 for a load that wrote back a value,
+    // judged on the request its writeback answers: no select before an
+    // older LR with aq wrote back, an older SC with aq was reported, or an
+    // older AMO's unlocking drain was accepted, and, behind a FENCE with R
+    // in its successor set, none before the older loads were bound (R in
+    // the predecessor set) and the older stores had drained (W).
+    function void check_load_order(nas_inst x);
+      nas_inst older[$];
+      longint  sel;
+      sel = x.wb_req.at - 1;
+      older_ops(x, older);
+      foreach (older[j]) begin
+        nas_inst        o;
+        nas_atomic_inst a;
+        nas_atomic_op   aop;
+        o   = older[j];
+        a   = ai_of(o);
+        aop = aop_of(o.op);
+        if (a == null || o.op.trap) continue;
+        case (o.op.kind)
+          KIND_LR:
+            if (aop.aq && !(o.wb_done && o.wb_cycle < sel))
+              fail($sformatf("%s selected in cycle %0d, before the older LR with aq %s wrote back",
+                             x.describe(), sel, o.describe()));
+          KIND_SC:
+            if (aop.aq && !(o.cmpl_done && o.cmpl_cycle < sel))
+              fail($sformatf("%s selected in cycle %0d, before the older SC with aq %s was reported",
+                             x.describe(), sel, o.describe()));
+          KIND_AMO:
+            if (!(a.unlocked && a.unlock_at <= sel))
+              fail($sformatf("%s selected in cycle %0d, before the unlocking drain of the older %s",
+                             x.describe(), sel, o.describe()));
+          KIND_FENCE:
+            if (fence_reads(aop.fence_succ)) check_fence(x, sel, o, aop, older, j);
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function void check_fence(nas_inst x, longint sel, nas_inst f, nas_atomic_op fop,
+                              ref nas_inst older[$], input int upto);
+      for (int i = 0; i < upto; i++) begin
+        nas_inst p;
+        p = older[i];
+        if (p.op.trap) continue;
+        if (fence_reads(fop.fence_pred) && takes_lq(p)) begin
+          if (!(p.wb_done && p.wb_req != null && p.wb_req.at + 2 <= sel)) begin
+            fail($sformatf("%s selected in cycle %0d behind %s, before the older %s was bound",
+                           x.describe(), sel, f.describe(), p.describe()));
+            return;
+          end
+          stats.bump("fence_load_rule_checked");
+        end
+        if (fence_writes(fop.fence_pred) && takes_sq(p)) begin
+          nas_atomic_inst a;
+          a = ai_of(p);
+          // an SC that failed wrote nothing
+          if (a != null && p.op.kind == KIND_SC && p.cmpl_done && a.cmpl_value != 64'h0) continue;
+          if (!(p.acked && p.ack_cycle - 2 <= sel)) begin
+            fail($sformatf("%s selected in cycle %0d behind %s, before the older %s had drained",
+                           x.describe(), sel, f.describe(), p.describe()));
+            return;
+          end
+          stats.bump("fence_store_rule_checked");
+        end
       end
     endfunction
 
@@ -744,7 +1029,7 @@
         fail($sformatf("completion names thread %0d tag %0d, which is no live op", t, tag));
         return;
       end
-      if (x.is_load()) begin
+      if (takes_lq(x)) begin
         fail($sformatf("completion names %s", x.describe()));
         return;
       end
@@ -752,32 +1037,101 @@
         fail($sformatf("second completion of %s", x.describe()));
         return;
       end
-      log($sformatf("complete %s trap %b", x.describe(), vif.cmpl_trap));
+      log($sformatf("complete %s trap %b data %h", x.describe(), vif.cmpl_trap, vif.cmpl_data));
       x.cmpl_done  = 1'b1;
       x.cmpl_cycle = cycle;
       x.cmpl_trap  = vif.cmpl_trap;
       x.cmpl_cause = vif.cmpl_cause;
-      if (vif.cmpl_data !== 64'h0)
-        fail($sformatf("completion of %s carries data %h", x.describe(), vif.cmpl_data));
       if (x.op.trap) begin
+        nas_atomic_inst a;
+        a = ai_of(x);
         if (!x.cmpl_trap) fail($sformatf("%s completed without its trap", x.describe()));
         else if (x.cmpl_cause != x.op.cause)
           fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), x.cmpl_cause,
                          x.op.cause));
-        else stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
-        if (x.op.is_mem() && (!x.op_sent || x.op_cycle >= cycle))
+        else begin
+          stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
+          if (a != null)
+            stats.bump($sformatf("cmpl_trap_%s_cause%0d", kind_name(x.op.kind), x.op.cause));
+        end
+        if (vif.cmpl_data !== 64'h0)
+          fail($sformatf("trap completion of %s carries data %h", x.describe(), vif.cmpl_data));
+        if (has_operands(x) && (!x.op_sent || x.op_cycle >= cycle))
           fail($sformatf("%s reported its trap before its address arrived", x.describe()));
+        if (a != null && (a.locked || a.sends != 0))
+          fail($sformatf("%s trapped after its L1 access", x.describe()));
         return;
       end
       if (x.cmpl_trap) begin
         fail($sformatf("%s trapped with cause %0d, expected none", x.describe(), x.cmpl_cause));
         return;
       end
-      if (!x.op_sent || x.op_cycle >= cycle || !x.data_sent || x.data_cycle >= cycle)
+      if (has_operands(x) && (!x.op_sent || x.op_cycle >= cycle || !x.data_sent ||
+                              x.data_cycle >= cycle))
         fail($sformatf("%s completed before its address and data arrived", x.describe()));
-      else if (x.data_cycle < x.op_cycle) stats.bump("cmpl_store_data_before_address");
-      stats.bump("cmpl_store");
-      cmpl_store = x;
+      case (x.op.kind)
+        KIND_STORE: begin
+          if (vif.cmpl_data !== 64'h0)
+            fail($sformatf("completion of %s carries data %h", x.describe(), vif.cmpl_data));
+          if (x.data_cycle < x.op_cycle) stats.bump("cmpl_store_data_before_address");
+          stats.bump("cmpl_store");
+          cmpl_store = x;
+        end
+        KIND_FENCE: begin
+          if (vif.cmpl_data !== 64'h0)
+            fail($sformatf("completion of %s carries data %h", x.describe(), vif.cmpl_data));
+          stats.bump("cmpl_fence");
+        end
+        KIND_SC:  sc_completed(ai_of(x), vif.cmpl_data);
+        KIND_AMO: amo_completed(ai_of(x), vif.cmpl_data);
+        default: ;
+      endcase
+    endfunction
+
+    // An SC reports 0 exactly when its drain was acked, and only at the head
+    // of its thread. Either way it clears the thread's reservation.
+    function void sc_completed(nas_atomic_inst a, bit [63:0] data);
+      int t;
+      t            = a.op.thread;
+      a.cmpl_value = data;
+      aref.sc_finished(t, cycle);
+      if (rob[t].size() == 0 || rob[t][0] != a)
+        fail($sformatf("%s reported before it was the oldest op of its thread", a.describe()));
+      if (data == 64'h0) begin
+        a.sc_ok = 1'b1;
+        stats.bump("sc_success");
+        if (!a.wrote)
+          fail($sformatf("%s reported success, but no drain of it was acked", a.describe()));
+        else if (!a.acked || a.ack_cycle > cycle)
+          fail($sformatf("%s reported success in cycle %0d, before its ack", a.describe(), cycle));
+      end else if (data == 64'h1) begin
+        stats.bump(a.sends == 0 ? "sc_fail_unsent" : "sc_fail_refused");
+        if (a.wrote)
+          fail($sformatf("%s reported failure, but its drain was acked in cycle %0d and wrote memory",
+                         a.describe(), a.ack_cycle));
+      end else fail($sformatf("%s reported %h, expected 0 or 1", a.describe(), data));
+    endfunction
+
+    // An AMO reports the old value of its locked load, sign-extended from
+    // 32 bits for a word.
+    function void amo_completed(nas_atomic_inst a, bit [63:0] data);
+      nas_atomic_op aop;
+      bit [63:0]    expected;
+      aop          = aop_of(a.op);
+      a.cmpl_value = data;
+      if (!a.locked) begin
+        fail($sformatf("%s completed with no locked load that hit", a.describe()));
+        return;
+      end
+      if (cycle < a.lock_at + 2)
+        fail($sformatf("%s completed in cycle %0d, before its locked load was answered", a.describe(),
+                       cycle));
+      expected = aref.amo_report(a.op.size, a.old_value);
+      if (data != expected)
+        fail($sformatf("%s (op %0d) reported %h, expected the old value %h", a.describe(),
+                       aop.amo_op, data, expected));
+      stats.bump($sformatf("amo_done_op%0d_size%0d_t%0d", aop.amo_op, a.op.bytes(),
+                           a.op.thread));
     endfunction
 
     // =========================================================================
@@ -815,7 +1169,7 @@
           if (x == null)
             fail($sformatf("ordering-flush request of thread %0d names tag %0d, which is no live op",
                            t, tag));
-          else if (!x.is_load())
+          else if (!takes_lq(x))
             fail($sformatf("ordering-flush request names %s", x.describe()));
         end
         ordf_pending[t] = v && !drv_ordf_ready[t];
@@ -862,7 +1216,7 @@
       for (int i = at + 1; i < rob[t].size(); i++) begin
         nas_inst l;
         l = rob[t][i];
-        if (l.is_store() && !l.op_sent) break;
+        if (takes_sq(l) && !l.op_sent) break;
         if (!l.is_load() || !l.wb_done || l.wb_trap || l.ordf_covered) continue;
         for (int k = 0; k < l.op.bytes(); k++) begin
           bit [55:0] b;
@@ -871,7 +1225,7 @@
           if (!s.op.covers(b)) continue;
           younger = 1'b0;
           for (int j = at + 1; j < i; j++)
-            if (rob[t][j].is_store() && rob[t][j].op.covers(b)) younger = 1'b1;
+            if (takes_sq(rob[t][j]) && rob[t][j].op.covers(b)) younger = 1'b1;
           if (younger || l.wb_data[8*k+:8] == s.op.store_byte(b)) continue;
           if (answer_wait[t]) begin
             stale_wait[t].push_back(l);
@@ -906,11 +1260,19 @@
         log($sformatf("commit %s", x.describe()));
         last_progress     = cycle;
         stats.bump("commit");
-        if (x.is_load()) rf.load_commit(x);
-        else begin
-          rf.store_commit(x);
-          l1.store_committed(x);
-        end
+        done[t].push_back(x);
+        if (done[t].size() > 128) void'(done[t].pop_front());
+        case (x.op.kind)
+          KIND_LOAD, KIND_LR: rf.load_commit(x);
+          KIND_STORE: begin
+            rf.store_commit(x);
+            l1.store_committed(x);
+          end
+          // a successful SC has written its bytes, an AMO writes its new value
+          KIND_SC: if (ai_of(x).sc_ok) rf.store_commit(x);
+          KIND_AMO: rf.store_commit(x);
+          default: ;
+        endcase
       end
     endfunction
 
@@ -943,10 +1305,10 @@
         x = rob[t][i];
         if (!spread_stale || !tag_younger_eq(x.op.tag, f)) continue;
         if (x.op_pending) begin
-          x.op_due = cycle + 1 + (x.is_load() ? nl / 2 : ns);
-          if (x.is_load()) nl++;
+          x.op_due = cycle + 1 + (takes_lq(x) ? nl / 2 : ns);
+          if (takes_lq(x)) nl++;
         end
-        if (x.is_store()) begin
+        if (takes_sq(x)) begin
           if (x.data_pending) x.data_due = cycle + 1 + ns;
           ns++;
         end
