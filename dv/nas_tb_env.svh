@@ -3,6 +3,7 @@
 // =============================================================================
 
   typedef class nas_directed;
+  typedef class nas_atomics;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -20,9 +21,11 @@
     nas_rob            rob;
     nas_regs           regs;
     nas_directed       dir;
+    nas_atomics        atom;
 
     string             test;
     bit                directed;
+    bit                atomic;
     int                seed;
     bit                finished;
 
@@ -72,6 +75,7 @@
       rob   = new(v, knobs, stats, l1, rf);
       regs  = new(v, knobs, stats);
       dir   = new(this);
+      atom  = new(this);
     endfunction
 
     // =========================================================================
@@ -550,6 +554,9 @@
           if (dir.handles(test)) begin
             directed = 1'b1;
             dir.setup(test);
+          end else if (atom.handles(test)) begin
+            atomic = 1'b1;
+            atom.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -610,6 +617,7 @@
         end
         default: begin
           if (directed) dir.build();
+          else if (atomic) atom.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -764,6 +772,7 @@
 
     function void script_early();
       if (directed) dir.early();
+      if (atomic) atom.early();
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
           rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
@@ -775,6 +784,7 @@
     function void script_sample();
       run_checks();
       if (directed) dir.sample();
+      if (atomic) atom.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -916,6 +926,7 @@
       if (assert_at.size() != 0) return 1'b0;
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
       if (directed && !dir.finished) return 1'b0;
+      if (atomic && !atom.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1099,6 +1110,7 @@
         end
       end
       if (directed) dir.requirements();
+      if (atomic) atom.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

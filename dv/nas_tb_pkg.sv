@@ -11,5 +11,6 @@ package nas_tb_pkg;
   `include "nas_tb_regs.svh"
   `include "nas_tb_env.svh"
   `include "nas_tb_directed.svh"
+  `include "nas_tb_atomics.svh"
 
 endpackage
