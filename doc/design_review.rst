@@ -36,10 +36,11 @@ R3    The older of two same-address loads is      Data          A load is issued
       counted as performed when selected, an      corruption    at c3. The older side of the          directed invalidation test with the
       invalidation then spares the younger, and                 coherence rule and FENCE release use  older load replayed yet, and FENCE is
       the older replays and reads the new value.                bound.                                not built.
-R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         No test yet (atomics not built).
-      is cleared before the ack, and the SC       corruption    reservation is valid and succeeds
-      reports failure although memory changed.                  exactly when acked. Later clears do
-                                                                not affect it.
+R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         ``lrsc_counter``: the other thread's
+      is cleared before the ack, and the SC       corruption    reservation is valid and succeeds     drain and invalidations placed in each
+      reports failure although memory changed.                  exactly when acked. Later clears do   cycle from the SC's acceptance to its
+                                                                not affect it.                        ack, outcome and final counter checked.
+                                                                                                      Known issue until the atomics land.
 R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    Unit test ``tb_nas_pred`` (training
       thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  after a bump starts from zero, other
       merges its bits.                                          starts from a zero vector.            thread's entry not overwritten). No
@@ -70,21 +71,48 @@ specification (Section 9) for the atomics work.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-S1    An SC refused by the L1 and then failed     Hang          SC drains are marked on the port and  Not built yet. Test plan: SC refused in
-      leaves the L1 refusing every later drain                  exempt from the refuse-until-resent   the cycle of an invalidation, later
-      of its thread, which then hangs.                          rule. A failed SC releases its        stores of the thread must drain.
-                                                                filter count.
-S2    Loads younger than LR.aq bind before it,    Ordering      Younger loads stay not-ready until    Not built yet. Test plan: LR.aq lock
-      so a lock does not protect its data.                      an older LR with aq is bound and an   handoff with the second core.
-                                                                older SC with aq has finished.
-S3    An AMO or SC flushed after its write is     Data          The ROB promises not to flush an      Not built yet. Test plan: the ROB model
-      applied twice after re-execution.           corruption    AMO or SC at its head until it        asserts the promise, and an AMO
-                                                                commits, except for its own trap.     increment counts exactly.
-S4    A reservation misses the other thread's     Data          The reservation is set at the LR's    Not built yet. Test plan: other-thread
-      store during the drain response window.     corruption    L1 request and cleared when the       drain placed in each cycle around the
-                                                                other thread's drain is accepted.     LR's request and the SC's acceptance.
-                                                                A clear beats a set.
-S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   Not built yet. Test plan: LR, SC, load
-      fails, returning a value never written.     corruption    that reads one through its FP waits   of the same word with an intervening
-                                                                until the SC has drained or failed.   write by the second core.
+S1    An SC refused by the L1 and then failed     Hang          SC drains are marked on the port and  ``lrsc_counter``: SC answered with a
+      leaves the L1 refusing every later drain                  exempt from the refuse-until-resent   retry and cleared before the resend,
+      of its thread, which then hangs.                          rule. A failed SC releases its        and with a miss in the cycle of an
+                                                                filter count.                         invalidation; the thread's later store
+                                                                                                      drains. Known issue until the atomics
+                                                                                                      land.
+S2    Loads younger than LR.aq bind before it,    Ordering      Younger loads stay not-ready until    ``atomic_order``: every L1 request of
+      so a lock does not protect its data.                      an older LR with aq is bound and an   the younger loads after an LR with aq
+                                                                older SC with aq has finished.        that misses and after an SC with aq.
+                                                                                                      Known issue until the atomics land.
+S3    An AMO or SC flushed after its write is     Data          The ROB promises not to flush an      ``amo_flush``: the ROB model keeps the
+      applied twice after re-execution.           corruption    AMO or SC at its head until it        promise under flushes in each cycle
+                                                                commits, except for its own trap.     around the AMO and SC, and each AMO
+                                                                                                      adds exactly one. Known issue until
+                                                                                                      the atomics land.
+S4    A reservation misses the other thread's     Data          The reservation is set at the LR's    ``lrsc_counter``: the other thread's
+      store during the drain response window.     corruption    L1 request and cleared when the       drain accepted from three cycles before
+                                                                other thread's drain is accepted.     to three after the LR's request, and
+                                                                A clear beats a set.                  after the SC's acceptance. Known issue
+                                                                                                      until the atomics land.
+S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   ``sc_forward``: LR, SC and a load of one
+      fails, returning a value never written.     corruption    that reads one through its FP waits   word, the SC failing after a write of
+                                                                until the SC has drained or failed.   the second core. Known issue until the
+                                                                                                      atomics land.
+====  ==========================================  ============  ====================================  ==========================================
+
+4. Change review
+================
+
+A later review of a change to the plan found the case below, among others
+that this record does not list yet. Its fix is in the plan and in the
+interface specification (Section 7.3).
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+W5    An AMO at the ROB head whose locked load    Data          The ROB never flushes a started AMO   ``amo_flush``: flushes of the thread in
+      has issued is flushed by an interrupt. The  corruption,   or SC except for its own trap,        each cycle around the locked load and
+      flush frees its SQ entry and filter count,  thread        raised before any L1 access. Only     the unlocking drain, and around an SC's
+      then its unlocking drain's ack frees the    isolation     the drain response releases the SQ    drain, while the other thread takes the
+      entry again, now another store's, and a                   entry and filter count of an AMO or   freed entries; no entry given while
+      later load passes the filter with a stale                 SC.                                   held, and the end probe fills each
+      line.                                                                                           thread's share. Known issue until the
+                                                                                                      atomics land.
 ====  ==========================================  ============  ====================================  ==========================================
