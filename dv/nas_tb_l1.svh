@@ -360,9 +360,13 @@
         lock[p] = vif.l1ld_req_lock[p] === 1'b1;
         if (req[p].word[2:0] != 3'd0)
           fail($sformatf("l1ld_req_addr[%0d] %h has bits 2 to 0 set", p, req[p].word));
-        // A locked load of an AMO need not come from the load select.
+        // A locked load of an AMO takes port 0 after a cycle in which pipe 0
+        // selected nothing.
         if (!lock[p] && !prev_sel[p])
           fail($sformatf("L1 request on pipe %0d without a select on that pipe in the previous cycle", p));
+        if (lock[p] && (p != 0 || prev_sel[0]))
+          fail($sformatf("locked L1 request on port %0d%s", p,
+                         p != 0 ? "" : " in the cycle after a select of pipe 0"));
         if (!line_present(req[p].word[55:6])) req[p].status = ST_MISS;
         else if (lock[p] && drv_inv && drv_inv_line == req[p].word[55:6]) begin
           // The line is lost in this cycle, so a locked read cannot keep it.
