@@ -40,7 +40,9 @@ R4    An SC drain is accepted, the reservation    Data          The SC is sent o
       is cleared before the ack, and the SC       corruption    reservation is valid and succeeds     drain and invalidations placed in each
       reports failure although memory changed.                  exactly when acked. Later clears do   cycle from the SC's acceptance to its
                                                                 not affect it.                        ack, outcome and final counter checked.
-                                                                                                      Known issue until the atomics land.
+                                                                                                      Passes in the simulator, stops on the
+                                                                                                      reservation checker in Verilator (a
+                                                                                                      known issue).
 R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    Unit test ``tb_nas_pred`` (training
       thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  after a bump starts from zero, other
       merges its bits.                                          starts from a zero vector.            thread's entry not overwritten). No
@@ -75,26 +77,25 @@ S1    An SC refused by the L1 and then failed     Hang          SC drains are ma
       leaves the L1 refusing every later drain                  exempt from the refuse-until-resent   retry and cleared before the resend,
       of its thread, which then hangs.                          rule. A failed SC releases its        and with a miss in the cycle of an
                                                                 filter count.                         invalidation; the thread's later store
-                                                                                                      drains. Known issue until the atomics
-                                                                                                      land.
+                                                                                                      drains. Passes in the simulator, a
+                                                                                                      known issue in Verilator.
 S2    Loads younger than LR.aq bind before it,    Ordering      Younger loads stay not-ready until    ``atomic_order``: every L1 request of
       so a lock does not protect its data.                      an older LR with aq is bound and an   the younger loads after an LR with aq
                                                                 older SC with aq has finished.        that misses and after an SC with aq.
-                                                                                                      Known issue until the atomics land.
 S3    An AMO or SC flushed after its write is     Data          The ROB promises not to flush an      ``amo_flush``: the ROB model keeps the
       applied twice after re-execution.           corruption    AMO or SC at its head until it        promise under flushes in each cycle
                                                                 commits, except for its own trap.     around the AMO and SC, and each AMO
-                                                                                                      adds exactly one. Known issue until
-                                                                                                      the atomics land.
+                                                                                                      adds exactly one.
 S4    A reservation misses the other thread's     Data          The reservation is set at the LR's    ``lrsc_counter``: the other thread's
       store during the drain response window.     corruption    L1 request and cleared when the       drain accepted from three cycles before
                                                                 other thread's drain is accepted.     to three after the LR's request, and
-                                                                A clear beats a set.                  after the SC's acceptance. Known issue
-                                                                                                      until the atomics land.
+                                                                A clear beats a set.                  after the SC's acceptance. Passes in
+                                                                                                      the simulator, a known issue in
+                                                                                                      Verilator.
 S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   ``sc_forward``: LR, SC and a load of one
       fails, returning a value never written.     corruption    that reads one through its FP waits   word, the SC failing after a write of
-                                                                until the SC has drained or failed.   the second core. Known issue until the
-                                                                                                      atomics land.
+                                                                until the SC has drained or failed.   the second core; the load waits for
+                                                                                                      the SC once trained.
 ====  ==========================================  ============  ====================================  ==========================================
 
 4. Change review
@@ -113,6 +114,5 @@ W5    An AMO at the ROB head whose locked load    Data          The ROB never fl
       then its unlocking drain's ack frees the    isolation     the drain response releases the SQ    drain, while the other thread takes the
       entry again, now another store's, and a                   entry and filter count of an AMO or   freed entries; no entry given while
       later load passes the filter with a stale                 SC.                                   held, and the end probe fills each
-      line.                                                                                           thread's share. Known issue until the
-                                                                                                      atomics land.
+      line.                                                                                           thread's share.
 ====  ==========================================  ============  ====================================  ==========================================
