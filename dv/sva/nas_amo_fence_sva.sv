@@ -55,11 +55,6 @@ module nas_amo_fence_sva (
 
   generate
     for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
-      logic any;
-
-      assign any = (slot_fence[0] && disp_thread[0+:TID_W] == TID_W'(t)) ||
-                   (slot_fence[1] && disp_thread[TID_W+:TID_W] == TID_W'(t));
-
       // ready is low exactly while both trackers of the thread are busy, from
       // the second cycle out of reset
       a_ready :
@@ -70,12 +65,16 @@ module nas_amo_fence_sva (
       // a FENCE group takes exactly one free tracker of its thread
       a_take_free :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       any |-> !(&busy[t*FENCE_TRACKERS+:FENCE_TRACKERS]) &&
+                       (slot_fence[0] && disp_thread[0+:TID_W] == TID_W'(t)) ||
+                       (slot_fence[1] && disp_thread[TID_W+:TID_W] == TID_W'(t)) |->
+                       !(&busy[t*FENCE_TRACKERS+:FENCE_TRACKERS]) &&
                                $onehot(alloc_new[t*FENCE_TRACKERS+:FENCE_TRACKERS]));
 
       a_take_by_fence :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       !any |-> alloc_new[t*FENCE_TRACKERS+:FENCE_TRACKERS] == '0);
+                       !(slot_fence[0] && disp_thread[0+:TID_W] == TID_W'(t)) &&
+                       !(slot_fence[1] && disp_thread[TID_W+:TID_W] == TID_W'(t)) |->
+                       alloc_new[t*FENCE_TRACKERS+:FENCE_TRACKERS] == '0);
     end
 
     // a load only waits on a tracker of its own thread that still blocks

@@ -44,13 +44,11 @@ module nas_amo_hold_sva (
 
   generate
     for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
-      logic [HOLD_SEQ_W-1:0] open_ops;
-
-      assign open_ops = disp_count[t*HOLD_SEQ_W+:HOLD_SEQ_W] - done_count[t*HOLD_SEQ_W+:HOLD_SEQ_W];
-
       // ended ops never pass the dispatched ones
       a_count_order :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(open_ops) <= HOLD_MAX);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       int'(HOLD_SEQ_W'(disp_count[t*HOLD_SEQ_W+:HOLD_SEQ_W] -
+                                        done_count[t*HOLD_SEQ_W+:HOLD_SEQ_W])) <= HOLD_MAX);
 
       // hold ops end one at a time, at the head of their thread
       a_one_end :

@@ -35,35 +35,44 @@ module nas_amo_resv_sva (
 
   localparam LINE_WORD_W = LINE_OFS_W - WORD_OFS_W;
 
+  // The rules are applied in a model of the checker's own, kept in flops, so
+  // that no assertion reads a combinational net of the checker. Verilator
+  // gives such nets their value after the edge.
+  logic [NAS_THREADS-1:0]  ref_valid_q;
+  logic [WORD_ADDR_W-1:0]  ref_addr_q [NAS_THREADS];
+  logic [NAS_THREADS-1:0]  beaten_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= '0;
+      beaten_q       <= '0;
+      for (int t = 0; t < NAS_THREADS; t++) ref_addr_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        logic [WORD_ADDR_W-1:0] granule;
+        logic                   clear;
+        granule = set_valid[t] ? set_addr[t*WORD_ADDR_W+:WORD_ADDR_W] : ref_addr_q[t];
+        clear   = sc_clear[t] ||
+                  (inv_valid && granule[WORD_ADDR_W-1:LINE_WORD_W] == inv_line) ||
+                  (drain_valid && drain_thread != TID_W'(t) && drain_addr == granule);
+        ref_valid_q[t] <= (ref_valid_q[t] || set_valid[t]) && !clear;
+        ref_addr_q[t]  <= granule;
+        beaten_q[t]       <= set_valid[t] && clear;
+      end
+    end
+  end
+
   generate
     for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
-      logic [WORD_ADDR_W-1:0] granule;
-      logic                   clear_event;
-
-      assign granule = set_valid[t] ? set_addr[t*WORD_ADDR_W+:WORD_ADDR_W] :
-                                      resv_addr[t*WORD_ADDR_W+:WORD_ADDR_W];
-      assign clear_event = sc_clear[t] ||
-                           (inv_valid && granule[WORD_ADDR_W-1:LINE_WORD_W] == inv_line) ||
-                           (drain_valid && drain_thread != TID_W'(t) && drain_addr == granule);
-
-      // a set takes effect unless a clear of the same granule meets it
-      a_set :
+      // a set takes effect unless a clear of the same granule meets it, and
+      // any other cycle keeps or clears the reservation
+      a_model :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       set_valid[t] && !clear_event |=>
-                       resv_valid[t] && resv_addr[t*WORD_ADDR_W+:WORD_ADDR_W] == $past(granule));
+                       resv_valid[t] == ref_valid_q[t] &&
+                       (!ref_valid_q[t] || resv_addr[t*WORD_ADDR_W+:WORD_ADDR_W] == ref_addr_q[t]));
 
       a_clear_beats_set :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       clear_event |=> !resv_valid[t]);
-
-      a_only_set_raises :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       !resv_valid[t] && !set_valid[t] |=> !resv_valid[t]);
-
-      a_kept :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       resv_valid[t] && !set_valid[t] && !clear_event |=>
-                       resv_valid[t] && $stable(resv_addr[t*WORD_ADDR_W+:WORD_ADDR_W]));
+      assert property (@(posedge clk) disable iff (!rst_n) beaten_q[t] |-> !resv_valid[t]);
     end
   endgenerate
 

@@ -186,10 +186,6 @@ module nas_amo_sva (
   // ---------------------------------------------------------------------------
   // Drain port
   // ---------------------------------------------------------------------------
-  logic drain_accept;
-
-  assign drain_accept = l1dr_req_valid && l1dr_req_ready;
-
   a_drain_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(show_sq && show_amo));
 
@@ -199,7 +195,7 @@ module nas_amo_sva (
 
   a_drain_resp_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   l1dr_resp_valid |-> $past(drain_accept, 2));
+                   l1dr_resp_valid |-> $past((l1dr_req_valid && l1dr_req_ready), 2));
 
   a_drain_sq_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,19 +247,17 @@ module nas_amo_sva (
   // drain is accepted. The request cycle is included, because a drain taken
   // then would not be seen by the locked read.
   logic lock_q;
-  logic lock_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lock_q <= 1'b0;
-    else if (drain_accept && l1dr_req_kind == DRAIN_UNLOCK) lock_q <= 1'b0;
+    else if ((l1dr_req_valid && l1dr_req_ready) && l1dr_req_kind == DRAIN_UNLOCK) lock_q <= 1'b0;
     else if (lock_flight2_q && l1ld_resp_valid[0] && l1ld_resp0_status == LD_RESP_HIT) lock_q <= 1'b1;
   end
 
-  assign lock_window = lock_q || exec_ld_req_valid || lock_flight1_q || lock_flight2_q;
-
   a_lock_no_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lock_window && drain_accept |-> l1dr_req_kind == DRAIN_UNLOCK);
+                   (lock_q || exec_ld_req_valid || lock_flight1_q || lock_flight2_q) &&
+                   l1dr_req_valid && l1dr_req_ready |-> l1dr_req_kind == DRAIN_UNLOCK);
 
   a_unlock_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,7 +266,7 @@ module nas_amo_sva (
   // input assumption: the L1 acks every unlocking drain
   a_unlock_acked :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drain_accept && l1dr_req_kind == DRAIN_UNLOCK |->
+                   (l1dr_req_valid && l1dr_req_ready) && l1dr_req_kind == DRAIN_UNLOCK |->
                    ##2 l1dr_resp_valid && l1dr_resp_status == DR_RESP_ACK);
 
   // ---------------------------------------------------------------------------
