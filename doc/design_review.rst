@@ -21,21 +21,26 @@ The following table holds the findings of the first review.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-R1    A store with data before its address        Target miss   A search that hits a load in c0 to    ``data_before_addr``,
-      completes when its address is written. The                c2 leaves a recheck mark with the     ``search_after_select``, and the
-      waiting load issues at once, and the                      store tag, resolved at c2 against     ``replay_late_data`` kernel (below the
-      resolution search sees it issued before                   the forwarding outcome.               97 % target, a known issue).
-      its forwarding tag is saved (c2), so it is
-      flushed although it forwards correctly.
-R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  ``coherence_other_drain``,
-      younger load of the same address, the       corruption    coherence search for the other        ``rand_coherence``.
-      younger reads 0. Thread A's store of 1                    thread's loads, beside L1
-      drains without an invalidation, then the                  invalidations.
-      older load reads 1.
-R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    ``rand_coherence`` (random). No
-      counted as performed when selected, an      corruption    at c3. The older side of the          directed invalidation test with the
-      invalidation then spares the younger, and                 coherence rule and FENCE release use  older load replayed yet, and FENCE is
-      the older replays and reads the new value.                bound.                                not built.
+R1    A store with data before its address        Target miss   A search that hits a load in c0 to    ``warm_data_first`` (a warm load whose
+      completes when its address is written. The                c2 leaves a recheck mark with the     store has its data 1 to 8 cycles before
+      waiting load issues at once, and the                      store tag, resolved at c2 against     its address forwards with no ordering
+      resolution search sees it issued before                   the forwarding outcome.               flush), ``data_before_addr``,
+      its forwarding tag is saved (c2), so it is                                                      ``search_after_select`` and the
+      flushed although it forwards correctly.                                                         ``replay_late_data`` kernel.
+R2    Thread B holds a late-address load and a    Data          Drain writes of one thread enter the  ``two_thread_same_word`` (the other
+      younger load of the same address, the       corruption    coherence search for the other        thread's drain in each cycle after the
+      younger reads 0. Thread A's store of 1                    thread's loads, beside L1             younger load's request, ``CNT_COH_REPLAY``
+      drains without an invalidation, then the                  invalidations.                        at least the re-executions needed),
+      older load reads 1.                                                                             ``coherence_other_drain`` and
+                                                                                                      ``rand_coherence``, under the reference
+                                                                                                      model's coherence-order check.
+R3    The older of two same-address loads is      Data          A load is issued from c0 and bound    ``inval_older_replay`` (older load
+      counted as performed when selected, an      corruption    at c3. The older side of the          answered replay or miss, invalidation with
+      invalidation then spares the younger, and                 coherence rule and FENCE release use  a write of the other core from four cycles
+      the older replays and reads the new value.                bound.                                before to five after its request) and
+                                                                                                      ``rand_coherence``. FENCE is not built, so
+                                                                                                      the FENCE R,R litmus test does not exist
+                                                                                                      yet.
 R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         ``lrsc_counter``: the other thread's
       is cleared before the ack, and the SC       corruption    reservation is valid and succeeds     drain and invalidations placed in each
       reports failure although memory changed.                  exactly when acked. Later clears do   cycle from the SC's acceptance to its
@@ -43,19 +48,21 @@ R4    An SC drain is accepted, the reservation    Data          The SC is sent o
                                                                                                       Passes in the simulator, stops on the
                                                                                                       reservation checker in Verilator (a
                                                                                                       known issue).
-R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    Unit test ``tb_nas_pred`` (training
-      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  after a bump starts from zero, other
-      merges its bits.                                          starts from a zero vector.            thread's entry not overwritten). No
-                                                                                                      top-level test yet.
+R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    ``train_after_epoch`` (a pair of load PCs
+      thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  of the two threads at one index, found
+      merges its bits.                                          starts from a zero vector.            through ``CNT_TRAIN_DROP``; after the
+                                                                                                      other thread's training and a clear,
+                                                                                                      thread 1 waits only for its own store) and
+                                                                                                      the unit test ``tb_nas_pred``.
 R6    Store data of a flushed op arrives after    Data between  Operand and data ports carry thread   ``flush_operands``.
       its SQ entry was given to the other         threads       and ROB tag, and a transfer that
       thread, and is forwarded to that thread.                  does not match the entry is dropped.
 R7    The planned dispatch stage (SRAM read,      Timing        The FP distance is computed in D1     No run yet. Planned: ``make synth``
       rotation, picks, write) is about 2.8 ns                   and registered, D2 rotates and        timing report.
       against 2.35 ns.                                          writes the row.
-R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    No throughput test yet. The
-      halves a load-store loop.                                 up to four stores ahead, with the     ``replay_rmw_loop`` kernel runs the
-                                                                searched-store filter.                loop but prints no rate.
+R8    A commit hold after each store commit       Throughput    Pre-commit search in program order    ``ld_st_loop`` (committed memory ops
+      halves a load-store loop.                                 up to four stores ahead, with the     per cycle of the loop, one and two
+                                                                searched-store filter.                threads) and ``fairness_store_miss``.
 R9    A partial flush in one cycle is about 20    Timing        The flush is registered and entries   Flush tests; no synthesis run yet.
       gate levels before the port's input delay.                are reclaimed in the next cycle.
 R10   LQ search comparators and one-hot FP        Area          None. The one-hot FP is required and  No run yet. Planned: ``make synth``
@@ -68,7 +75,7 @@ R10   LQ search comparators and one-hot FP        Area          None. The one-ho
 
 The second review covered the atomics and the reservation. Its cases hold for
 the plan, and the rules that fix them are stated in the interface
-specification (Section 9) for the atomics work.
+specification (Section 7) for the atomics work.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
@@ -101,13 +108,41 @@ S5    A load forwards from an SC that later       Data          No load forwards
 4. Change review
 ================
 
-A later review of a change to the plan found the case below, among others
-that this record does not list yet. Its fix is in the plan and in the
-interface specification (Section 7.3).
+The plan was changed for the dispatch room, the forwarding walk, the search
+window and the training order, and the change was reviewed in the same way by
+a reviewer who had no part in it. The following table holds the findings.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
+W1    Thread A holds its 16-entry LQ minimum and  Data          Room is worked out for both threads   ``pool_corner`` (each thread reaches
+      thread B holds 47 entries. One entry is     corruption    together. Pool entries offered in     its minimum with the other at its
+      free and both room flops read one, so both  or deadlock   one cycle never exceed the free pool  maximum, one and two ops a cycle, then
+      threads dispatch a load in one cycle for                  entries, and fewer than four are      contests for the last pool entries
+      the one entry.                                            split between the threads with the    with flushes and commits on both), the
+                                                                odd entry alternating.                room check of the dispatch model in
+                                                                                                      every test, and the entry sweep at the
+                                                                                                      end of every test.
+W2    The FP store is at another word and the     Target miss   D2 forms a second one-hot candidate   ``fp1_forward`` (write-back five cycles
+      load walks by issuing again. It forwards    (6 cycles)    (FP1). A load with FP1 takes two      after select, no select in the next cycle,
+      at t+7 at best, past the six-cycle bound,                 compare slots, compares FP1 in the    one comparison per pipe and cycle, hits at
+      and timing it from the issue that binds                   cycle after FP and forwards from it   four), ``fp1_partial`` and the latency
+      would hide the miss.                                      five cycles after select.             check of every run.
+                                                                Load-to-use counts from the first
+                                                                select.
+W3    The FP1 store completes as the load is      Target miss   Marks are judged at the compare that  ``fp1_search_window`` (FP1's address, and
+      selected with FP at another word. Its       (97 %)        decides, so a forward from FP1        its report, in each cycle around the
+      search leaves a recheck mark, the FP                      covers the mark of FP1's own search.  select), ``walk_clear_flush`` and the
+      compare misses and the mark becomes a                                                           aliasing kernels.
+      flag, so the load is flushed although FP1
+      forwards, in every iteration.
+W4    The ordering-flush request is raised only   Data          The request is raised as soon as the  ``violations_both_threads`` (both threads
+      after the training write. The other         corruption    load is flagged. The flushed          in adjacent cycles with commit pressure)
+      thread's training holds the trainer, the                  thread's dispatch room stays at none  and the dropped training at the other
+      store is reported and the ROB commits it                  until its training write is done or   thread's index in ``train_after_epoch``.
+      with the flagged load. With the index held                dropped.
+      by the other thread no write happens and
+      no request is raised.
 W5    An AMO at the ROB head whose locked load    Data          The ROB never flushes a started AMO   ``amo_flush``: flushes of the thread in
       has issued is flushed by an interrupt. The  corruption,   or SC except for its own trap,        each cycle around the locked load and
       flush frees its SQ entry and filter count,  thread        raised before any L1 access. Only     the unlocking drain, and around an SC's
@@ -115,4 +150,8 @@ W5    An AMO at the ROB head whose locked load    Data          The ROB never fl
       entry again, now another store's, and a                   entry and filter count of an AMO or   freed entries; no entry given while
       later load passes the filter with a stale                 SC.                                   held, and the end probe fills each
       line.                                                                                           thread's share.
+W6    The search window advances on commit, so a  Throughput    The window covers the loop from a     ``store_stream`` (completed and
+      window as deep as the search-to-report                    store's search through its report     committed stores per cycle of each
+      latency (8 stores) lets one thread                        and commit back to the window (about  thread, fails below 0.9).
+      complete only about 8 stores in 10 cycles.                12 stores).
 ====  ==========================================  ============  ====================================  ==========================================

@@ -43,10 +43,11 @@ Unit               Contents
 ``nas_lq``         LQ entries, issue read ports, ordering checker
                    (resolution and pre-commit searches, recheck marks),
                    coherence search, ordering-flush requests, training
-                   requests
+                   requests and the dispatch hold while they train
 ``nas_ldpipe``     Load AG, issue stages c1 to c4, L1 request, FP read and
-                   single compare, merge, alignment, writeback (two
-                   instances, ``PIPE_ID`` 0 and 1)
+                   single compare, FP1 compare of the forwarding walk,
+                   merge, alignment, writeback (two instances,
+                   ``PIPE_ID`` 0 and 1)
 ``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
                    completion, pre-commit search order, commit marking,
                    drain, searched-store filter
@@ -101,13 +102,53 @@ Stage  Work
 c0     ``nas_lsm`` selects the oldest ready load per pipe (``lsm_sel_c0``),
        and the LQ marks it issued and forward-pending at the end of c0
 c1     LQ read through the registered grant (``lsm_grant_c1``), L1 request,
-       filter read, FP registered
+       filter read, FP and FP1 registered
 c2     SQ entry read through the FP, one address comparison, forward
-       outcome to the LQ (``ldp_fwd_*_c2``)
+       outcome to the LQ (``ldp_fwd_*_c2``) unless the load walks
 c3     L1 response, outcome to the LQ (``ldp_res_*_c3``), merge, shift and
        sign extension, registered for writeback
 c4     Writeback port
 =====  ======================================================================
+
+3.5 Forwarding walk
+-------------------
+
+A load with an FP1 walks when its FP store is valid, of its thread,
+completed, and either at another 8-byte word or without a common byte with
+the load. ``nas_lsm`` selected nothing on the pipe in the cycle after the
+load's select, so c1 is empty when the load is in c2, and the c2 registers
+still hold the load one cycle later. The pipe loads the FP1 one-hot into the
+register that drives ``ldp_fp_c2`` and compares the FP1 store with the same
+comparator in that cycle. The pipe does not walk when its c1 holds a load,
+which the skip rules out. No deeper candidate is compared. The following
+table gives the cycles of a walking load selected in cycle t.
+
+=====  ======================================================================
+Cycle  Work
+=====  ======================================================================
+t      Select. The pipe selects nothing in t+1.
+t+1    c1 as for any load, FP and FP1 read from the LQ
+t+2    FP compare. No forward outcome goes to the LQ.
+t+3    FP1 compare on the same SQ read port (``ldp_walk_event``), forward
+       outcome of the FP1 compare and the load's outcome to the LQ, both in
+       this cycle. An L1 hit without an FP1 match is written into c4 as
+       usual.
+t+4    Writeback of the L1 value, cancelled from a register when the FP1
+       compare matched. A forward from FP1 passes c3 a second time, without
+       an outcome to the LQ.
+t+5    Writeback of a forward from FP1
+=====  ======================================================================
+
+An FP1 store that covers the load forwards (``RES_BOUND``). One that writes
+only some of its bytes makes the load wait for its drain
+(``RES_WAIT_STORE``). Otherwise the L1 response decides, as for any load. A
+filter wait set at the FP compare stays unless the load forwards from FP1
+under the exemption of Section 6. The filter count is read in c1, so the FP1
+compare uses the count registered at the FP compare. The write into c4 in
+t+3 follows the registered outcome of the FP compare only, which keeps the
+FP1 compare off the writeback enable. Each pipe makes at most one SQ address
+comparison per cycle, and ``ldp_sq_cmp_event`` counts the FP1 compare as
+well.
 
 4. Interfaces between units
 ===========================
@@ -144,13 +185,14 @@ Signal                        Meaning
                               ``pred_hold_req`` held both threads' ready low
 ============================  ===============================================
 
-Ready is a flop per thread. It is high only when the thread can take two more
-loads and two more stores within its share (Section 5), so any two ops
-accepted in one cycle fit. It is low in the cycle after a flush of the
-thread, while ``pred_hold_req`` is high, and while ``amo_disp_ready`` of the
-thread is low. An LR takes an LQ entry and counts as a load, an SC or AMO
-takes an SQ entry and counts as a store, and they commit as such. A FENCE
-takes no entry.
+Ready and room are flops per thread (Section 5). Room limits the loads and
+stores that dispatch presents, and ready does not depend on queue space. The
+top drives the allocator's ``pred_train_pending`` from ``lq_train_hold``,
+which adds the training requests still queued in the LQ to the predictor's
+own.
+An LR takes an LQ entry and counts as a load, an SC or AMO takes an SQ
+entry and counts as a store, and they commit as such. A FENCE takes no
+entry.
 
 Commit slot ``s`` of thread ``t`` with ROB tag ``r`` frees the thread's
 oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
@@ -166,13 +208,19 @@ Signal                        Meaning
 ============================  ===============================================
 ``pred_hash_d0[s]``           Predictor index of slot ``s`` (hash of PC and
                               thread), stored in the LQ entry for training
-``pred_row_wr_d2[s]``         Writes LSM row ``pred_row_d2[s]`` and one-hot
-                              FP ``pred_fp_d2[s]`` (zero or one bit) of LQ
-                              entry ``pred_row_lq_idx_d2[s]``
+``pred_row_wr_d2[s]``         Writes LSM row ``pred_row_d2[s]``, one-hot
+                              FP ``pred_fp_d2[s]``, one-hot FP1
+                              ``pred_fp1_d2[s]`` and the walk flag
+                              ``pred_walk_d2[s]`` of LQ entry
+                              ``pred_row_lq_idx_d2[s]``. Each one-hot has zero
+                              or one bit.
+``pred_walk_d2[s]``           ``pred_fp1_d2[s]`` has a bit
 ``pred_hold_req``             Asks ``nas_alloc`` to hold dispatch so that the
                               table can be trained. The table is accessed for
                               training only in cycles with ``alloc_hold_ack``.
 ``pred_train_ready``          A training request is taken this cycle
+``pred_train_pending[t]``     A training request of thread ``t`` is on the
+                              request port or with the trainer
 ``pred_epoch_count``          Number of epoch bumps since reset
 ============================  ===============================================
 
@@ -181,8 +229,20 @@ thread, older than the load, not completed, and whose distance
 ``(store tail - 1 - tag) mod 64`` is a set bit of the vector. The FP is the
 entry at the FP distance, the lowest set vector bit below
 ``alloc_store_count_d0``, when that entry is still valid with the expected
-tag. An FP may point to a completed store. Row writes to an entry killed in
-the same cycle are ignored by the LQ and LSM.
+tag. FP1 is the entry at the FP1 distance, the next set bit above the FP
+distance and below the same count, under the same conditions. FP1 therefore
+names an older store than the FP, and never the same entry. Either may point
+to a completed store, and either is zero when its store has left the SQ by
+D2. Row writes to an entry killed in the same cycle are ignored by the LQ and
+LSM.
+
+``pred_train_pending[t]`` is high from the first cycle in which a request of
+thread ``t`` is on the request port until the cycle of its write to copy 1,
+or until it is dropped or withdrawn. It is formed from ``lq_train_valid``,
+``lq_train_thread`` and the trainer's state flops, so ``nas_alloc`` can hold
+the thread's ready from it. A request of ``t`` waiting behind the other
+thread's training keeps it high. A request still queued in the LQ behind the
+request on the port is not seen by the predictor.
 
 4.3 nas_lsm
 -----------
@@ -206,6 +266,14 @@ pipe ``p`` selects nothing. Pipe ``p`` serves LQ entries with index parity
 cycle in which its SQ entry is not valid or is completed. The clear takes
 priority over a row write in the same cycle.
 
+Each entry keeps the walk flag written with its row. A load with the flag
+compares its FP1 store in the cycle after its FP compare, so the cycle after
+its select on pipe ``p`` is left empty on that pipe. A skip flop per pipe is
+set at such a select and masks every ready bit of the pipe in the next
+cycle. An empty cycle leaves the round robin as it was. The oldest ready
+load of a thread is selected within four cycles: a skip, a walk load of the
+other thread, a second skip, then the load.
+
 4.4 nas_lq
 ----------
 
@@ -221,16 +289,19 @@ Signal                        Meaning
                               (or trap) is present, and it is not issued,
                               bound or waiting
 ``lq_rd_*_c1[p]``             Fields of the entry granted to pipe ``p``, read
-                              through ``lsm_grant_c1[p]``. ``lq_rd_valid_c1``
-                              is low when the entry was killed.
+                              through ``lsm_grant_c1[p]``, FP and FP1
+                              included. ``lq_rd_valid_c1`` is low when the
+                              entry was killed.
 ``lq_psearch_done``           The pre-commit search of store
                               ``lq_psearch_done_tag`` of thread
                               ``lq_psearch_done_thread`` has reported, recheck
                               marks included: any violation it found is
                               already on ``ordf_valid``
 ``lq_train_*``                Training request (thread, predictor index,
-                              distance below 36), held until
-                              ``pred_train_ready`` or withdrawn by a flush
+                              distance), the head of a four-entry queue, held
+                              until ``pred_train_ready``
+``lq_train_hold[t]``          ``pred_train_pending[t]`` is high, or a training
+                              request of thread ``t`` waits in the queue
 ============================  ===============================================
 
 4.5 nas_ldpipe
@@ -244,12 +315,21 @@ Signal                        Meaning
                               still allocated to the operand's thread and ROB
                               tag.
 ``ldp_filt_*_c1``             Filter read (thread, 8-byte word address)
-``ldp_fp_c2``                 One-hot FP of the load in c2 (zero when none)
-``ldp_fwd_*_c2``              Forward outcome of LQ entry ``ldp_fwd_idx_c2``:
+``ldp_fp_c2``                 One-hot FP of the load in c2, or its FP1 in the
+                              cycle after a walking load's FP compare (zero
+                              when none)
+``ldp_fwd_*_c2``              Forward outcome of LQ entry ``ldp_fwd_idx_c2``
+                              from the compare that decides: the FP compare,
+                              or the FP1 compare of a walking load.
                               ``ldp_fwd_hit_c2`` when it forwards in full from
-                              the store with tag ``ldp_fwd_tag_c2``
-``ldp_res_*_c3``              Outcome of LQ entry ``ldp_res_idx_c3``, one of
-                              ``RES_BOUND`` (value fixed, written back in c4),
+                              the store with tag ``ldp_fwd_tag_c2``, or when
+                              it waits for a partly overlapping store, with
+                              the tag of the store just before its store tail
+``ldp_res_*_c3``              Outcome of LQ entry ``ldp_res_idx_c3``, for a
+                              walking load with the FP1 compare of the same
+                              cycle, one of
+                              ``RES_BOUND`` (value fixed, written back in c4,
+                              or in the next cycle after a forward from FP1),
                               ``RES_TRAP``, ``RES_MISS`` (waits for the fill
                               of ``ldp_res_mshr_c3``), ``RES_REPLAY`` (retries
                               after ``REPLAY_DELAY`` cycles),
@@ -257,7 +337,9 @@ Signal                        Meaning
                               until ``alloc_sq_head_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
-``ldp_fwd_event``             One load forwarded this cycle
+``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
+                              outcome)
+``ldp_walk_event``            The comparison of this cycle is an FP1 compare
 ============================  ===============================================
 
 A misaligned LR (``amo_lq_lr`` of its entry) traps with ``CAUSE_ST_MISALIGN``.
@@ -295,7 +377,26 @@ Signal                        Meaning
                               is freed (drain ack)
 ``sq_cmpl_*``                 Completion offer (stores, traps), valid until
                               ``amo_sq_cmpl_ready``
+``sq_flush_busy[t]``          Asks ``nas_alloc`` to hold dispatch of thread
+                              ``t`` after a flush. Low in this release
+                              (Section 6.3).
 ============================  ===============================================
+
+The store queue is built from the modules in the following table. Ports
+between them are connected by name, and the entry flops are read by all of
+them.
+
+====================  =========================================================
+Module                Contents
+====================  =========================================================
+``nas_sq``            Entry flops, flush kill, FP read ports, commit marking
+``nas_sq_operand``    Store-address pipe, store data port, resolution search
+``nas_sq_search``     Pre-commit search order, search window, flush rollback
+``nas_sq_filter``     Searched-store filter counters and read ports
+``nas_sq_cmpl``       Completion offer
+``nas_sq_drain``      Drain order, offer and responses
+``nas_sq_hash``       Filter bucket of a word address
+====================  =========================================================
 
 An SC or AMO entry (``amo_sq_atomic``) takes part in both searches and in
 the filter like a store. It is completed (``sq_completed``) only once
@@ -311,14 +412,14 @@ adds base and immediate and checks the range in a1, and in a2 checks
 alignment, writes the entry and registers the resolution search, which is
 seen in a3. Store data is written at the end of the cycle after it arrives.
 Both ports check the entry against the transfer's thread and ROB tag on
-arrival and again when they write it, and the registered flush removes a
-transfer in any stage.
+arrival and again when they write it, each through ``nas_own_match``, and the
+registered flush removes a transfer in any stage.
 
 4.7 nas_amo
 -----------
 
 ``nas_amo`` owns the L1 drain port, the completion port and the request
-slot of L1 load port 0 (Section 8). Its outputs towards the other units are
+slot of L1 load port 0 (Section 9). Its outputs towards the other units are
 listed in the following table.
 
 ============================  ===============================================
@@ -343,11 +444,102 @@ Signal                        Meaning
 =============
 
 Each thread is guaranteed 16 LQ and 12 SQ entries, and the remaining 32 LQ
-and 24 SQ entries form a shared pool. A thread may take an entry while its
-count is below its minimum, or while the pool has room beyond the other
-thread's unused minimum. The pool check is done for two entries in advance,
-so ready stays a flop. LQ entries are taken so that each thread alternates
-index parity, which balances the two pipes.
+and 24 SQ entries form a shared pool, so a thread holds at most 48 LQ and 36
+SQ entries. Free entries are kept as one bit per entry, and per thread a count
+and a ring from tag to entry. LQ entries are taken so that each thread
+alternates index parity, which balances the two pipes.
+
+5.1 Dispatch room
+-----------------
+
+Room is computed for both threads together by one ``nas_alloc_room`` per
+queue and is held in flops that drive ``disp_lq_room`` and ``disp_sq_room``
+(codes 0, 1 and 2, ``ROOM_NONE``, ``ROOM_ONE`` and ``ROOM_TWO``). The flops
+are loaded from each thread's count after the allocations of the cycle.
+Commits, drains and kills of the same cycle are left out, so room can lag the
+free entries by one cycle but never offers an entry that is not free. An entry
+returned by a commit or a drain in cycle ``n`` is counted in room from cycle
+``n + 2``.
+
+The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
+pool ``P`` (32 or 24) and count ``c[t]`` of thread ``t`` after the cycle's
+allocations.
+
+=============  ==============================================================
+Quantity       Value
+=============  ==============================================================
+``u[t]``       Unused minimum, ``max(M - c[t], 0)``
+``F``          Free pool, ``P - max(c[0] - M, 0) - max(c[1] - M, 0)``
+``own[t]``     ``min(u[t], 2)``, or 0 when the thread is blocked
+``lack[t]``    ``2 - own[t]``, or 0 when the thread is blocked
+``room[t]``    ``own[t] + pool[t]``
+=============  ==============================================================
+
+The pool part ``pool[t]`` is chosen by the first rule of the following table
+that applies, with ``H`` equal to ``F`` divided by two and rounded down.
+
+======================================  =======================================
+Case                                    Pool part
+======================================  =======================================
+``lack[0] + lack[1] <= F``              ``pool[t] = lack[t]``
+``lack[t] <= H`` for one thread ``t``   ``pool[t] = lack[t]``, and the other
+                                        thread gets ``F - lack[t]``
+Both lack more than ``H``               ``H`` each, and when ``F`` is odd the
+                                        thread named by the turn flop gets one
+                                        more and the turn flips
+======================================  =======================================
+
+The pool parts never add up to more than ``F``, so ops that both threads
+present within their rooms always fit, and neither thread takes the other's
+unused minimum. Each queue has one turn flop, so the odd entry of a short
+pool alternates between the threads from one split to the next. The turn
+flips in every cycle in which the odd entry is given by turn, whether or not
+an entry is taken. A thread alone is offered pool entries until it holds 48
+LQ and 36 SQ entries, and a thread below its minimum is offered its own
+entries whatever the other holds.
+
+The dispatch and flush ports arrive late in the cycle, so room is prepared
+from the count flops for each of the six pairs of allocation counts (zero to
+two per thread, at most two in all). Each pair gives the room of both threads
+and the room of each thread alone. The allocation counts select a pair, and a
+flush of one thread on the port selects the other thread's room alone. The
+unused minimum is capped at four and the free pool at six, so the prepared
+values are three bits wide.
+
+5.2 Ready
+---------
+
+A thread is blocked for a cycle when its ready flop is low in that cycle.
+A blocked thread is offered no room, and its share of a short pool goes to
+the other thread. Ready is lowered as the following table gives.
+
+=============================  ================================================
+Cause                          Ready of thread ``t`` is low
+=============================  ================================================
+Flush of ``t`` on the port     In the next cycle (through the flop)
+``pred_hold_req``              In the next cycle, both threads
+``pred_train_pending[t]``      In every cycle after one in which it is high
+``sq_flush_busy[t]``           While it is high and in the next cycle, room
+                               included
+``amo_disp_ready[t]`` low      In the same cycle, room not included
+=============================  ================================================
+
+``sq_flush_busy`` and ``amo_disp_ready`` come from flops in ``nas_sq`` and
+``nas_amo`` and gate the outputs behind the ready and room flops.
+``pred_train_pending`` is driven by the predictor's training order. It has no
+source in this release and is tied low at the top.
+
+5.3 Flush reclamation
+---------------------
+
+In the cycle after the flush (``alloc_flush_f1``) the kill vectors of the LQ
+and SQ are counted by adder trees (``nas_alloc_count``). The counts are
+subtracted from the thread's count and tail tag, and the killed entries
+return to the free lists at the end of the cycle. The flushed thread takes no
+entry in that cycle because its ready flop is low, so a kill and an
+allocation never meet in one thread. Room for the cycle after it still counts
+the killed entries, so they are offered again from the third cycle after the
+flush port.
 
 6. Ordering
 ===========
@@ -358,12 +550,28 @@ order per thread, at most ``SEARCH_AHEAD`` stores ahead of the oldest
 uncommitted store). A load is flagged by a search when it is valid, of the
 same thread, younger than the store, issued, overlaps the store's bytes in
 the same 8-byte word, and its saved forwarding-store tag is invalid or older
-than the store's tag. A search that hits a load between c0 and the end of c2
-leaves a recheck mark holding the youngest such store tag, and the mark turns
-into a flag at c2 unless the load forwarded from that store or a younger one.
+than the store's tag. A search that hits a load from c0 up to its deciding
+compare leaves a recheck mark holding the youngest such store tag. The
+deciding compare is the FP compare in c2, or the FP1 compare one cycle later
+for a walking load. The mark turns into a flag at that compare unless the
+load forwarded from that store or a younger one, so a forward from FP1
+covers the mark of FP1's own search. A load that waits for a partly
+overlapping store reports a forward from the store just before its store
+tail, so no mark or search flags an issue that fixes no value. A load that
+waits for the filter is still flagged, because that flag is often the only
+training of a load without a prediction.
+
 The oldest flagged load of each thread is offered as an ordering-flush
-request, and the predictor is trained with the distance from the load's
-store tail to the store.
+request in the cycle after it is picked, whatever the trainer is doing. The
+predictor is trained with the distance from the load's store tail to the
+youngest store that flagged it (``store tail - 1 - tag``). The training
+request is pushed into the LQ's training queue in the cycle the load is
+picked, so with an empty queue it is on ``lq_train_*`` in the cycle its
+ordering-flush request is raised. A younger store flagging the requested
+load pushes a second request, and a load killed in its pick cycle pushes
+none. While a request of a thread waits in the queue or is with the
+predictor, ``lq_train_hold`` keeps the thread's dispatch ready low, so the
+re-executed load sees its own training. A push into a full queue is dropped.
 
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
@@ -373,7 +581,14 @@ while older stores of its thread are still in the SQ waits until
 ``alloc_sq_head_tag`` reaches the smaller of its store tail and the search
 pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
-searched.
+searched. The same exemption applies to a forward from FP1, with FP1's
+searched state.
+
+Each thread has 128 buckets. With 32 buckets and a window of 12 searched
+stores, a load stream with one store in five (``fairness_store_miss`` of
+``make test``) committed 0.605 loads per cycle, because most loads met a count
+left by an unrelated store and waited for the drain. 128 buckets gave 1.133
+and 256 gave 1.303 in the same run. 128 was kept for area.
 
 6.1 Search timing
 -----------------
@@ -382,12 +597,100 @@ A search in cycle S compares thread, word address, byte overlap and age and
 registers the hits. In S+1 the hits are qualified by the entry's issued,
 forward-pending and forwarding-tag state as it is in S+1, so a load selected
 in S receives a recheck mark. A direct flag is visible on ``ordf_valid`` in
-S+3, a flag through a recheck mark in S+4, and ``lq_psearch_done`` is raised
-in S+4 for every pre-commit search. The coherence search registers the
-invalidation or drain, compares in the next cycle, and its request is visible
-three cycles after the event.
+S+3. A flag through a recheck mark is visible in S+4, or in S+5 on a walking
+load selected in S, whose deciding compare is in S+3. ``lq_psearch_done`` is
+raised in S+5 (``PSEARCH_DONE_LAT``) for every pre-commit search, so every
+violation that the search finds is requested no later than its report. The
+coherence search registers the invalidation or drain, compares in the next
+cycle, and its request is visible three cycles after the event.
 
-7. Predictor details
+6.2 Search window
+-----------------
+
+The window of a thread holds its searched, uncommitted stores, from the
+commit pointer up to the search pointer. It advances on commit, so a store's
+search can start only once the store ``SEARCH_AHEAD`` places older has
+committed. The following table gives the loop of one store of a thread that
+runs at full rate, with the ROB committing in the cycle after the report.
+
+=====  ======================================================================
+Cycle  Event
+=====  ======================================================================
+G      p0 grants the store at the search pointer, which advances
+G+1    p1 reads its fields, counts it in the filter and fills its window slot
+G+2    p2 drives ``sq_psearch_*`` (cycle S of Section 6.1)
+G+6    ``lq_psearch_done``, and ``nas_sq_cmpl`` loads the store into its offer
+G+7    ``cmpl_valid`` on the completion port
+G+8    The ROB commits the store, and ``alloc_sq_commit`` advances the
+       commit pointer at the end of the cycle
+G+9    The window has room for the store ``SEARCH_AHEAD`` places younger
+=====  ======================================================================
+
+The loop takes 9 cycles, so one search per cycle needs ``SEARCH_AHEAD`` of 9
+or more. It is 12, which leaves three cycles for a completion port turn taken
+by ``nas_amo`` or a commit slot taken by another op. The stream scenario of
+the store queue unit test (``make unit``, ``tb_nas_sq`` ``stream``) sends one
+store per cycle of one thread with both operands in the cycle after dispatch
+and reports 1.000 stores completed and committed per cycle. With the window
+at 8 the same scenario gave 0.889, and at the earlier 4 it gave 0.445. The
+top-level ``store_stream`` test (``make test``) reports 1.000 stores
+completed and committed per cycle for each thread.
+
+The window keeps the filter bucket and ROB tag of each searched store in 16
+slots per thread, indexed by the store tag modulo 16, the power of two at or
+above ``SEARCH_AHEAD``.
+
+6.3 Flush of searched stores
+----------------------------
+
+A flush removes the searched stores of its thread whose ROB tag is at or
+after the flush tag. They are the youngest part of the window. In f1 each
+slot inside the window compares its ROB tag with the flush tag, and a store
+in p1 is judged by its entry's kill bit instead, because its slot is not yet
+filled. The marked slots are registered. In f2 the search pointer steps back
+by their number, and the filter takes the counts of all of them, up to
+``SEARCH_AHEAD`` in one cycle, out of their buckets. The store in p1 is left
+out of the decrement because it was never counted. The thread grants no
+search in f1 and f2, and when two flushes of one thread come in consecutive
+cycles, the second leaves out the slots that the first has marked.
+
+A store of the thread dispatched after the flush reaches p1 no earlier than
+five cycles after f2, so the slots are never refilled before their decrement
+and dispatch is not held. ``sq_flush_busy`` is therefore tied low. A filter
+read in f2 still sees the old counts, which can only make a load wait for
+older stores to drain. The ROB tag compare is exact because the ops of a
+thread in flight span fewer than 128 ROB tags.
+
+7. Store drain
+==============
+
+Each thread keeps a send pointer, an ack pointer and an epoch bit. A
+committed store at the send pointer can be offered when the thread does not
+wait for a fill, and the threads take turns when both can. The offer register
+names its entry one-hot and keeps the thread's epoch, and the send pointer
+advances when the offer is loaded. Drains are pipelined, so up to three
+stores of a thread can be between the offer and their response.
+
+An ack frees the entry and advances the ack pointer. A miss or retry rewinds
+the send pointer to the ack pointer and flips the epoch, and the responses of
+drains sent under the old epoch are ignored, because the L1 retries them. A
+miss also makes the thread wait for the fill of its MSHR, or for nothing when
+the fill comes in the same cycle. The following rules keep a waiting thread
+off the port.
+
+1. A thread is not eligible while it waits for its fill.
+2. A thread is not picked in the cycle of its own rewind, whose pick would
+   carry the old epoch.
+3. An offer made before the rewind of its thread is withdrawn in the next
+   cycle, as the drain port allows, and the other thread's store is offered
+   in its place.
+
+The ``fill`` scenario of the store queue unit test (``make unit``) has thread
+0 miss on most drains with fills up to 40 cycles late, while thread 1 keeps
+committing stores that hit. Thread 1 drains 1,876 stores while thread 0
+waits, and none of them takes more than 10 cycles from commit to ack.
+
+8. Predictor details
 ====================
 
 The index is ``PC[11:2] ^ PC[21:12] ^ (PC[1] << 9)``, further XORed with
@@ -397,7 +700,35 @@ the write of copy 0 and the write of copy 1, after which the valid flop is
 set. An epoch bump before the keep-or-drop decision of a training leaves a
 single-bit word, and a bump after it leaves the entry invalid.
 
-8. Atomics and fences
+8.1 Dispatch stages
+-------------------
+
+The stages of one load in the predictor are given in the following table.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+D0     Hash of PC and thread, read of the slot's table copy
+D1     Valid flop and thread check of the word. The candidate bits are the
+       vector bits below ``alloc_store_count_d0``. The FP distance is the
+       lowest candidate. The FP1 distance is the candidate at which a prefix
+       count of candidates reaches two, and the FP1 tag
+       (``store tail - 1 - distance``) is formed from it. The FP distance,
+       the FP1 tag and the vector are registered.
+D2     Vector rotation by the store tail into tag positions, FP tag, row, FP
+       and FP1 compared with every SQ entry, walk flag as the OR of the FP1
+       bits
+=====  ======================================================================
+
+The FP1 prefix has six levels over the 36 candidate bits (``PREFIX_LEVELS``,
+from ``VEC_W``). Each level keeps, for every position, whether one or more
+and whether two or more candidates sit at or below it, so the FP1 search does
+not wait for the FP. The prefix reads the word before the valid-flop and
+thread check, which only gates the FP1-found bit. The FP1 chain in D1 is
+therefore shorter than the FP's, which leaves room for the tag add, and the
+walk flag in D2 is an entry compare and an OR with no add in front.
+
+9. Atomics and fences
 =====================
 
 An LR runs through a load pipe as a load. Its LQ entry is held back from
@@ -423,7 +754,7 @@ Module                 Contents
                        ``amo_load_hold``
 =====================  ======================================================
 
-8.1 Load holds
+9.1 Load holds
 --------------
 
 An AMO, an SC with ``aq`` and an LR with ``aq`` hold every younger load of
@@ -437,12 +768,12 @@ ended ops is below it. A flush subtracts from the dispatch count the hold
 ops it removes, counted over the LQ and SQ kill vectors.
 
 A load also waits while it has a bit set for a blocking FENCE tracker of its
-thread (Section 8.5), and an LR waits until its ROB tag is at the head and no
+thread (Section 9.5), and an LR waits until its ROB tag is at the head and no
 committed store of its thread is left in the SQ. The hold is registered, so
 it applies two cycles after dispatch, one cycle before the load can first
 be ready, and is lifted in the second cycle after the event that ends it.
 
-8.2 LR and reservations
+9.2 LR and reservations
 -----------------------
 
 The reservation of a thread is a valid bit and an 8-byte word address. It is
@@ -451,7 +782,7 @@ an SC outcome of its thread, by an invalidation of its line and by the
 other thread's accepted drain to its word. Every clear is compared with the
 word held after the cycle, so a clear of the word being set beats the set.
 
-8.3 SC and AMO sequencer
+9.3 SC and AMO sequencer
 ------------------------
 
 A candidate is an SC or AMO entry whose ROB tag is at the head of its
@@ -506,7 +837,7 @@ bits, so one adder and one signed and one unsigned comparator serve both
 sizes. The word result is written to both lanes and the mask picks one.
 Operation codes 9 to 15 are not sent by dispatch and act as SWAP.
 
-8.4 Drain port and load port 0
+9.4 Drain port and load port 0
 ------------------------------
 
 A drain request that the L1 has not accepted is shown again in the next
@@ -522,7 +853,7 @@ The locked load takes port 0 in the cycle after ``amo_sel_block[0]``, when
 pipe 0 has no c1 load. Its response, two cycles later, is removed from
 ``amo_ld_resp_valid[0]``, so the pipe sees no response without a request.
 
-8.5 FENCE trackers
+9.5 FENCE trackers
 ------------------
 
 Each thread has two trackers (``FENCE_TRACKERS``). The FENCEs of a thread in
@@ -544,7 +875,7 @@ that FENCE has committed, and drops the report of a second FENCE that it
 removes. The commit is kept in a flop, because a tracker can outlive
 the ROB tag range.
 
-8.6 Completion port
+9.6 Completion port
 -------------------
 
 An SC or AMO result is reported first, since its op is at the ROB head and

@@ -4,6 +4,8 @@
 
   typedef class nas_directed;
   typedef class nas_atomics;
+  typedef class nas_threads;
+  typedef class nas_walk;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -22,9 +24,13 @@
     nas_regs           regs;
     nas_directed       dir;
     nas_atomics        atom;
+    nas_threads        thr;
 
     string             test;
     bit                directed;
+    bit                threads_test;
+    nas_walk           walk;
+    bit                walk_test;
     bit                atomic;
     int                seed;
     bit                finished;
@@ -73,9 +79,12 @@
       l1    = new(v, knobs, stats);
       rf    = new(l1, stats);
       rob   = new(v, knobs, stats, l1, rf);
+      rf.rob = rob;
       regs  = new(v, knobs, stats);
       dir   = new(this);
       atom  = new(this);
+      thr   = new(this);
+      walk  = new(this);
     endfunction
 
     // =========================================================================
@@ -281,6 +290,7 @@
 
       l1.sample_loads();
       rob.sample_writeback();
+      rf.observe(vif.obs_sel, vif.obs_sq_cmp);
       rob.sample_completion();
       rob.sample_ordf();
       rob.check_reported_store();
@@ -485,11 +495,9 @@
         "flush_dispatch": begin
           knobs.pct_disp       = 100;
           knobs.permille_flush = 150;
-          knobs.pct_disp_unready = 0;
         end
         "queue_full": begin
           knobs.pct_disp         = 100;
-          knobs.pct_disp_unready = 100;
           knobs.gap_max          = 1;
           knobs.poll_sq_cmp      = 1'b0;
         end
@@ -557,6 +565,12 @@
           end else if (atom.handles(test)) begin
             atomic = 1'b1;
             atom.setup(test);
+          end else if (thr.handles(test)) begin
+            threads_test = 1'b1;
+            thr.setup(test);
+          end else if (walk.handles(test)) begin
+            walk_test = 1'b1;
+            walk.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -618,6 +632,8 @@
         default: begin
           if (directed) dir.build();
           else if (atomic) atom.build();
+          else if (threads_test) thr.build();
+          else if (walk_test) walk.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -773,6 +789,8 @@
     function void script_early();
       if (directed) dir.early();
       if (atomic) atom.early();
+      if (threads_test) thr.early();
+      if (walk_test) walk.early();
       case (test)
         "fwd_warm", "partial_overlap", "data_before_addr":
           rob.disp_limit[0] = (rob.rob[0].size() == 0 || rob.disp_ptr[0] % 2 == 1) ? (1 << 30)
@@ -785,6 +803,8 @@
       run_checks();
       if (directed) dir.sample();
       if (atomic) atom.sample();
+      if (threads_test) thr.sample();
+      if (walk_test) walk.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -927,6 +947,8 @@
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
       if (directed && !dir.finished) return 1'b0;
       if (atomic && !atom.finished) return 1'b0;
+      if (threads_test && !thr.finished) return 1'b0;
+      if (walk_test && !walk.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -942,13 +964,14 @@
                                       vif.ordf_valid !== 2'b00))
             fail("load, drain or ordering-flush request with no op left");
           if (cycle - end_at > 40) begin
-            end_state    = probe_enable ? 2 : 3;
+            end_state    = probe_enable ? 2 : 5;
             probe_stage  = 0;
             phase_at     = cycle + 1;
             stable_since = cycle;
           end
         end
         2: probe();
+        5: if (thr.sweep()) end_state = 3;
         3: if (regs.idle()) begin
           for (int a = 'h10; a < 'h50; a += 8) void'(regs.write(8'(a), rand64()));
           void'(regs.write(8'h58, rand64()));
@@ -973,7 +996,7 @@
       int n;
       bit load;
       if (probe_stage >= 4) begin
-        end_state = 3;
+        end_state = 5;
         return;
       end
       t    = probe_stage / 2;
@@ -1111,6 +1134,8 @@
       end
       if (directed) dir.requirements();
       if (atomic) atom.requirements();
+      if (threads_test) thr.requirements();
+      if (walk_test) walk.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

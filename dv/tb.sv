@@ -35,6 +35,8 @@ module tb;
       .disp_fence_pred  (bus.disp_fence_pred),
       .disp_fence_succ  (bus.disp_fence_succ),
       .disp_ready       (bus.disp_ready),
+      .disp_lq_room     (bus.disp_lq_room),
+      .disp_sq_room     (bus.disp_sq_room),
       .disp_resp_valid  (bus.disp_resp_valid),
       .disp_resp_lq_idx (bus.disp_resp_lq_idx),
       .disp_resp_sq_idx (bus.disp_resp_sq_idx),
@@ -115,6 +117,10 @@ module tb;
   assign bus.obs_sq_cmp = dut.ldp_sq_cmp_event;
   assign bus.obs_fwd    = dut.ldp_fwd_event;
   assign bus.obs_sel    = dut.lsm_sel_valid_c0;
+
+  // The signal bundle has no member for this net, so it is driven into the
+  // package, where the reference model reads it.
+  always_comb obs_walk_event = dut.ldp_walk_event;
 
   // ===========================================================================
   // Cycle loop

@@ -25,6 +25,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'AMO_*'"    
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FENCE_*'"                    // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REG_*'"                      // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'RES_*'"                      // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'ROOM_*'"                     // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'NAS_THREADS'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'TID_W'"                      // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'LQ_ENTRIES'"                 // shared include name
@@ -58,6 +59,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'DISP_SLOTS'
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'L1_STATUS_W'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'EPOCH_CNT_W'"                // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SEARCH_AHEAD'"               // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'PSEARCH_DONE_LAT'"           // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FILTER_*'"                   // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REPLAY_*'"                   // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HOLD_*'"                     // shared include name

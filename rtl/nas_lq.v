@@ -24,6 +24,7 @@ module nas_lq (
     pred_row_wr_d2,
     pred_row_lq_idx_d2,
     pred_fp_d2,
+    pred_fp1_d2,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -63,6 +64,7 @@ module nas_lq (
     sq_psearch_addr,
     sq_psearch_mask,
     pred_train_ready,
+    pred_train_pending,
     ordf_ready,
     lq_valid,
     lq_thread,
@@ -81,6 +83,7 @@ module nas_lq (
     lq_rd_signed_c1,
     lq_rd_store_tail_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_rd_trap_c1,
     lq_rd_cause_c1,
     lq_psearch_done,
@@ -90,6 +93,7 @@ module nas_lq (
     lq_train_thread,
     lq_train_pred_idx,
     lq_train_dist,
+    lq_train_hold,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -129,6 +133,7 @@ module nas_lq (
   input  wire [DISP_SLOTS-1:0]               pred_row_wr_d2;
   input  wire [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  input  wire [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
 
   // select, grant and age
   input  wire [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
@@ -178,6 +183,7 @@ module nas_lq (
 
   // training and ordering-flush handshakes
   input  wire                                pred_train_ready;
+  input  wire [NAS_THREADS-1:0]              pred_train_pending;
   input  wire [NAS_THREADS-1:0]              ordf_ready;
 
   // entry state
@@ -200,6 +206,7 @@ module nas_lq (
   output wire [LD_PIPES-1:0]                 lq_rd_signed_c1;
   output wire [LD_PIPES*TAG_W-1:0]           lq_rd_store_tail_c1;
   output wire [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  output wire [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   output wire [LD_PIPES-1:0]                 lq_rd_trap_c1;
   output wire [LD_PIPES*CAUSE_W-1:0]         lq_rd_cause_c1;
 
@@ -213,6 +220,7 @@ module nas_lq (
   output wire [TID_W-1:0]                    lq_train_thread;
   output wire [PRED_IDX_W-1:0]               lq_train_pred_idx;
   output wire [DIST_W-1:0]                   lq_train_dist;
+  output wire [NAS_THREADS-1:0]              lq_train_hold;
 
   // ordering-flush requests and events
   output wire [NAS_THREADS-1:0]              ordf_valid;
@@ -257,6 +265,7 @@ module nas_lq (
   wire [LQ_ENTRIES*PRED_IDX_W-1:0]           entry_pred_idx;
   wire [LQ_ENTRIES-1:0]                      entry_row;
   wire [LQ_ENTRIES*SQ_ENTRIES-1:0]           entry_fp;
+  wire [LQ_ENTRIES*SQ_ENTRIES-1:0]           entry_fp1;
   wire [LQ_ENTRIES-1:0]                      entry_ag;
   wire [LQ_ENTRIES*PA_W-1:0]                 entry_addr;
   wire [LQ_ENTRIES*MASK_W-1:0]               entry_mask;
@@ -295,6 +304,7 @@ module nas_lq (
       reg  [PRED_IDX_W-1:0]                  pred_idx_q;
       reg                                    row_q;
       reg  [SQ_ENTRIES-1:0]                  fp_q;
+      reg  [SQ_ENTRIES-1:0]                  fp1_q;
       reg                                    ag_q;
       reg  [PA_W-1:0]                        addr_q;
       reg  [MASK_W-1:0]                      mask_q;
@@ -324,6 +334,7 @@ module nas_lq (
       reg                                    commit_hit;
       reg                                    row_hit;
       reg  [SQ_ENTRIES-1:0]                  row_fp;
+      reg  [SQ_ENTRIES-1:0]                  row_fp1;
       reg                                    ag_hit;
       reg  [PA_W-1:0]                        ag_addr;
       reg  [MASK_W-1:0]                      ag_mask;
@@ -344,6 +355,7 @@ module nas_lq (
         commit_hit       = 1'b0;
         row_hit          = 1'b0;
         row_fp           = {SQ_ENTRIES{1'b0}};
+        row_fp1          = {SQ_ENTRIES{1'b0}};
         for (slot = 0; slot < DISP_SLOTS; slot = slot + 1) begin
           if (alloc_lq_wr_d0[slot] && (alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W] == INDEX)) begin
             alloc_hit        = 1'b1;
@@ -361,6 +373,7 @@ module nas_lq (
           if (pred_row_wr_d2[slot] && (pred_row_lq_idx_d2[slot*LQ_IDX_W+:LQ_IDX_W] == INDEX)) begin
             row_hit = 1'b1;
             row_fp  = pred_fp_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
+            row_fp1 = pred_fp1_d2[slot*SQ_ENTRIES+:SQ_ENTRIES];
           end
         end
       end
@@ -488,7 +501,7 @@ module nas_lq (
             fwd_pending_q <= 1'b1;
           end
 
-          // forward outcome in C2
+          // forward outcome of the deciding compare
           if (fwd_here) begin
             fwd_pending_q <= 1'b0;
             fwd_valid_q   <= fwd_hit;
@@ -535,7 +548,8 @@ module nas_lq (
           pred_idx_q   <= alloc_pred_idx;
         end
         if (row_hit) begin
-          fp_q <= row_fp;
+          fp_q  <= row_fp;
+          fp1_q <= row_fp1;
         end
         if (ag_hit) begin
           addr_q  <= ag_addr;
@@ -565,6 +579,7 @@ module nas_lq (
       assign entry_pred_idx[entry*PRED_IDX_W+:PRED_IDX_W]      = pred_idx_q;
       assign entry_row[entry]                                  = row_q;
       assign entry_fp[entry*SQ_ENTRIES+:SQ_ENTRIES]            = fp_q;
+      assign entry_fp1[entry*SQ_ENTRIES+:SQ_ENTRIES]           = fp1_q;
       assign entry_ag[entry]                                   = ag_q;
       assign entry_addr[entry*PA_W+:PA_W]                      = addr_q;
       assign entry_mask[entry*MASK_W+:MASK_W]                  = mask_q;
@@ -612,6 +627,7 @@ module nas_lq (
   reg  [LD_PIPES-1:0]                        rd_signed;
   reg  [LD_PIPES*TAG_W-1:0]                  rd_store_tail;
   reg  [LD_PIPES*SQ_ENTRIES-1:0]             rd_fp;
+  reg  [LD_PIPES*SQ_ENTRIES-1:0]             rd_fp1;
   reg  [LD_PIPES-1:0]                        rd_trap;
   reg  [LD_PIPES*CAUSE_W-1:0]                rd_cause;
   reg  [LD_PIPES*LQ_ENTRIES-1:0]             unused_grant;
@@ -629,6 +645,7 @@ module nas_lq (
     rd_signed     = {LD_PIPES{1'b0}};
     rd_store_tail = {(LD_PIPES * TAG_W) {1'b0}};
     rd_fp         = {(LD_PIPES * SQ_ENTRIES) {1'b0}};
+    rd_fp1        = {(LD_PIPES * SQ_ENTRIES) {1'b0}};
     rd_trap       = {LD_PIPES{1'b0}};
     rd_cause      = {(LD_PIPES * CAUSE_W) {1'b0}};
     unused_grant  = lsm_grant_c1;
@@ -655,6 +672,8 @@ module nas_lq (
                                                 entry_store_tail[rd_entry*TAG_W+:TAG_W];
           rd_fp[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] = rd_fp[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] |
                                                   entry_fp[rd_entry*SQ_ENTRIES+:SQ_ENTRIES];
+          rd_fp1[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] = rd_fp1[rd_pipe*SQ_ENTRIES+:SQ_ENTRIES] |
+                                                   entry_fp1[rd_entry*SQ_ENTRIES+:SQ_ENTRIES];
           rd_trap[rd_pipe] = rd_trap[rd_pipe] | entry_trap[rd_entry];
           rd_cause[rd_pipe*CAUSE_W+:CAUSE_W] = rd_cause[rd_pipe*CAUSE_W+:CAUSE_W] |
                                                entry_cause[rd_entry*CAUSE_W+:CAUSE_W];
@@ -673,6 +692,7 @@ module nas_lq (
   assign lq_rd_signed_c1     = rd_signed;
   assign lq_rd_store_tail_c1 = rd_store_tail;
   assign lq_rd_fp_c1         = rd_fp;
+  assign lq_rd_fp1_c1        = rd_fp1;
   assign lq_rd_trap_c1       = rd_trap;
   assign lq_rd_cause_c1      = rd_cause;
 
@@ -688,6 +708,8 @@ module nas_lq (
   wire [2*LQ_ENTRIES-1:0]                    search_flag;
   wire [2*LQ_ENTRIES-1:0]                    search_mark;
   wire [2*TID_W-1:0]                         search_thread;
+  wire [NAS_THREADS-1:0]                     train_push;
+  wire [NAS_THREADS-1:0]                     train_lost;
 
   nas_lq_search u_search (
       .clk                   (clk),
@@ -765,11 +787,13 @@ module nas_lq (
       .lsm_older             (lsm_older),
       .ordf_ready            (ordf_ready),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .entry_valid           (entry_valid),
       .entry_thread          (entry_thread),
       .entry_rob_tag         (entry_rob_tag),
       .entry_store_tail      (entry_store_tail),
       .entry_pred_idx        (entry_pred_idx),
+      .entry_kill            (entry_kill),
       .flag_valid            (flag_valid),
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),
@@ -781,18 +805,21 @@ module nas_lq (
       .lq_train_valid        (lq_train_valid),
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
-      .lq_train_dist         (lq_train_dist)
+      .lq_train_dist         (lq_train_dist),
+      .lq_train_hold         (lq_train_hold),
+      .train_push            (train_push),
+      .train_lost            (train_lost)
   );
 
   // ===========================================================================
   // Nets without a use in this unit
   // ===========================================================================
   // The LQ is written only for loads, and ages come from the load age matrix,
-  // so the op kind and the load tag are not kept. Marks and search hits are
-  // read by the bound checker only.
+  // so the op kind and the load tag are not kept. Marks, search hits and
+  // training pushes are read by the bound checker only.
   wire unused_nets;
 
   assign unused_nets = ^{disp_kind, alloc_load_tag_d0, unused_grant, mark_valid, search_flag,
-                         search_mark, search_thread};
+                         search_mark, search_thread, train_push, train_lost};
 
 endmodule

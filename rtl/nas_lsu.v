@@ -18,6 +18,8 @@ module nas_lsu (
     disp_fence_pred,
     disp_fence_succ,
     disp_ready,
+    disp_lq_room,
+    disp_sq_room,
     disp_resp_valid,
     disp_resp_lq_idx,
     disp_resp_sq_idx,
@@ -115,6 +117,8 @@ module nas_lsu (
   input  wire [DISP_SLOTS*FENCE_W-1:0]       disp_fence_pred;
   input  wire [DISP_SLOTS*FENCE_W-1:0]       disp_fence_succ;
   output wire [NAS_THREADS-1:0]              disp_ready;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_lq_room;
+  output wire [NAS_THREADS*ROOM_W-1:0]       disp_sq_room;
   output wire [DISP_SLOTS-1:0]               disp_resp_valid;
   output wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
   output wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
@@ -253,7 +257,10 @@ module nas_lsu (
   wire [DISP_SLOTS*LQ_IDX_W-1:0]        pred_row_lq_idx_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_row_d2;
   wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp_d2;
+  wire [DISP_SLOTS*SQ_ENTRIES-1:0]      pred_fp1_d2;
+  wire [DISP_SLOTS-1:0]                 pred_walk_d2;
   wire                                  pred_hold_req;
+  wire [NAS_THREADS-1:0]                pred_train_pending;
   wire                                  pred_train_ready;
   wire                                  pred_train_event;
   wire                                  pred_train_drop_event;
@@ -284,6 +291,7 @@ module nas_lsu (
   wire [LD_PIPES-1:0]                   lq_rd_signed_c1;
   wire [LD_PIPES*TAG_W-1:0]             lq_rd_store_tail_c1;
   wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp_c1;
+  wire [LD_PIPES*SQ_ENTRIES-1:0]        lq_rd_fp1_c1;
   wire [LD_PIPES-1:0]                   lq_rd_trap_c1;
   wire [LD_PIPES*CAUSE_W-1:0]           lq_rd_cause_c1;
   wire                                  lq_psearch_done;
@@ -293,6 +301,7 @@ module nas_lsu (
   wire [TID_W-1:0]                      lq_train_thread;
   wire [PRED_IDX_W-1:0]                 lq_train_pred_idx;
   wire [DIST_W-1:0]                     lq_train_dist;
+  wire [NAS_THREADS-1:0]                lq_train_hold;
   wire [NAS_THREADS-1:0]                lq_ordf_event;
   wire                                  lq_coh_replay_event;
 
@@ -322,6 +331,7 @@ module nas_lsu (
   wire [LD_PIPES*PA_W-1:0]              ldp_ld_req_addr;
   wire [LD_PIPES*TID_W-1:0]             ldp_ld_req_thread;
   wire [LD_PIPES-1:0]                   ldp_ld_req_lock;
+  wire [LD_PIPES-1:0]                   ldp_walk_event;
 
   // store queue
   wire [SQ_ENTRIES-1:0]                 sq_valid;
@@ -364,6 +374,7 @@ module nas_lsu (
   wire                                  sq_free;
   wire [TID_W-1:0]                      sq_free_thread;
   wire [SQ_IDX_W-1:0]                   sq_free_idx;
+  wire [NAS_THREADS-1:0]                sq_flush_busy;
   wire                                  sq_cmpl_valid;
   wire [TID_W-1:0]                      sq_cmpl_thread;
   wire [ROB_TAG_W-1:0]                  sq_cmpl_rob_tag;
@@ -400,6 +411,8 @@ module nas_lsu (
       .disp_thread           (disp_thread),
       .disp_kind             (disp_kind),
       .disp_ready            (disp_ready),
+      .disp_lq_room          (disp_lq_room),
+      .disp_sq_room          (disp_sq_room),
       .disp_resp_valid       (disp_resp_valid),
       .disp_resp_lq_idx      (disp_resp_lq_idx),
       .disp_resp_sq_idx      (disp_resp_sq_idx),
@@ -417,6 +430,8 @@ module nas_lsu (
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
       .pred_hold_req         (pred_hold_req),
+      .pred_train_pending    (lq_train_hold),
+      .sq_flush_busy         (sq_flush_busy),
       .amo_disp_ready        (amo_disp_ready),
       .alloc_accept_d0       (alloc_accept_d0),
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
@@ -466,8 +481,11 @@ module nas_lsu (
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .pred_hold_req         (pred_hold_req),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .pred_train_event      (pred_train_event),
       .pred_train_drop_event (pred_train_drop_event),
       .pred_epoch_count      (pred_epoch_count)
@@ -510,6 +528,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_row_d2           (pred_row_d2),
+      .pred_walk_d2          (pred_walk_d2),
       .sq_valid              (sq_valid),
       .sq_completed          (sq_completed),
       .amo_load_hold         (amo_load_hold),
@@ -546,6 +565,7 @@ module nas_lsu (
       .pred_row_wr_d2        (pred_row_wr_d2),
       .pred_row_lq_idx_d2    (pred_row_lq_idx_d2),
       .pred_fp_d2            (pred_fp_d2),
+      .pred_fp1_d2           (pred_fp1_d2),
       .lsm_sel_c0            (lsm_sel_c0),
       .lsm_sel_valid_c0      (lsm_sel_valid_c0),
       .lsm_grant_c1          (lsm_grant_c1),
@@ -585,6 +605,7 @@ module nas_lsu (
       .sq_psearch_addr       (sq_psearch_addr),
       .sq_psearch_mask       (sq_psearch_mask),
       .pred_train_ready      (pred_train_ready),
+      .pred_train_pending    (pred_train_pending),
       .ordf_ready            (ordf_ready),
       .lq_valid              (lq_valid),
       .lq_thread             (lq_thread),
@@ -603,6 +624,7 @@ module nas_lsu (
       .lq_rd_signed_c1       (lq_rd_signed_c1),
       .lq_rd_store_tail_c1   (lq_rd_store_tail_c1),
       .lq_rd_fp_c1           (lq_rd_fp_c1),
+      .lq_rd_fp1_c1          (lq_rd_fp1_c1),
       .lq_rd_trap_c1         (lq_rd_trap_c1),
       .lq_rd_cause_c1        (lq_rd_cause_c1),
       .lq_psearch_done       (lq_psearch_done),
@@ -612,6 +634,7 @@ module nas_lsu (
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
       .lq_train_dist         (lq_train_dist),
+      .lq_train_hold         (lq_train_hold),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),
@@ -653,6 +676,7 @@ module nas_lsu (
           .lq_rd_signed_c1       (lq_rd_signed_c1[pipe]),
           .lq_rd_store_tail_c1   (lq_rd_store_tail_c1[pipe*TAG_W+:TAG_W]),
           .lq_rd_fp_c1           (lq_rd_fp_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
+          .lq_rd_fp1_c1          (lq_rd_fp1_c1[pipe*SQ_ENTRIES+:SQ_ENTRIES]),
           .lq_rd_trap_c1         (lq_rd_trap_c1[pipe]),
           .lq_rd_cause_c1        (lq_rd_cause_c1[pipe*CAUSE_W+:CAUSE_W]),
           .sq_fp_valid_c2        (sq_fp_valid_c2[pipe]),
@@ -701,7 +725,8 @@ module nas_lsu (
           .wb_trap               (wb_trap[pipe]),
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
-          .ldp_fwd_event         (ldp_fwd_event[pipe])
+          .ldp_fwd_event         (ldp_fwd_event[pipe]),
+          .ldp_walk_event        (ldp_walk_event[pipe])
       );
     end
   endgenerate
@@ -791,6 +816,7 @@ module nas_lsu (
       .sq_free               (sq_free),
       .sq_free_thread        (sq_free_thread),
       .sq_free_idx           (sq_free_idx),
+      .sq_flush_busy         (sq_flush_busy),
       .sq_cmpl_valid         (sq_cmpl_valid),
       .sq_cmpl_thread        (sq_cmpl_thread),
       .sq_cmpl_rob_tag       (sq_cmpl_rob_tag),
@@ -904,5 +930,14 @@ module nas_lsu (
       .amo_sq_atomic         (amo_sq_atomic),
       .amo_sq_performed      (amo_sq_performed)
   );
+
+  // ===========================================================================
+  // Nets without a load in the design
+  // ===========================================================================
+  // The walk event is an observation point that tests read by hierarchical
+  // reference.
+  wire unused_nets;
+
+  assign unused_nets = ^{ldp_walk_event};
 
 endmodule

@@ -101,10 +101,15 @@ module nas_sq_drain (
 
   reg                      last_grant_q;
 
-  // An SC or AMO has already written the L1 when it commits, so its turn
-  // on the port passes without a request and ends as an ack.
-  wire                     accept = offer_valid_q & (offer_skip_q | amo_dr_ready);
-  wire                     offer_load = ~offer_valid_q | accept;
+  // An offer left from before a rewind of its thread is withdrawn, so that a
+  // thread waiting for its fill does not keep the port from the other one. An
+  // SC or AMO has already written the L1 when it commits, so its turn on the
+  // port passes without a request and ends as an ack.
+  wire [NAS_THREADS-1:0]   epoch;
+  wire                     offer_stale = offer_valid_q & (offer_epoch_q != epoch[offer_thread_q]);
+  wire                     offer_live = offer_valid_q & ~offer_stale;
+  wire                     accept = offer_live & (offer_skip_q | amo_dr_ready);
+  wire                     offer_load = ~offer_live | accept;
 
   // ===========================================================================
   // Offer payload
@@ -133,7 +138,7 @@ module nas_sq_drain (
     end
   end
 
-  assign sq_dr_valid  = offer_valid_q & ~offer_skip_q;
+  assign sq_dr_valid  = offer_live & ~offer_skip_q;
   assign sq_dr_thread = offer_thread_q;
   assign sq_dr_kind   = DRAIN_STORE;
   assign sq_dr_addr   = {offer_addr, {WORD_OFS_W{1'b0}}};
@@ -145,7 +150,6 @@ module nas_sq_drain (
   // ===========================================================================
   // A response to a drain sent before the thread's last rewind carries the
   // old epoch and is ignored. The L1 retries such drains.
-  wire [NAS_THREADS-1:0]   epoch;
   wire                     resp_live = amo_dr_resp_valid & flight2_valid_q & ~flight2_skip_q &
       (flight2_epoch_q == epoch[flight2_thread_q]);
   wire                     skip_ack  = flight2_valid_q & flight2_skip_q &
@@ -193,7 +197,9 @@ module nas_sq_drain (
         end
       end
 
-      assign eligible[thread] = (|match) & ~wait_fill_q;
+      // A thread is not picked in the cycle of its own rewind, whose pick
+      // would carry the old epoch.
+      assign eligible[thread] = (|match) & ~wait_fill_q & ~refuse_here;
       assign candidate[thread*SQ_ENTRIES+:SQ_ENTRIES] = match;
       assign epoch[thread] = epoch_q;
 

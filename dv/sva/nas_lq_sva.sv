@@ -15,6 +15,7 @@ module nas_lq_sva (
     pred_row_wr_d2,
     pred_row_lq_idx_d2,
     pred_fp_d2,
+    pred_fp1_d2,
     lsm_sel_c0,
     lsm_sel_valid_c0,
     lsm_grant_c1,
@@ -30,6 +31,7 @@ module nas_lq_sva (
     sq_psearch_thread,
     sq_psearch_tag,
     pred_train_ready,
+    pred_train_pending,
     ordf_ready,
     lq_valid,
     lq_thread,
@@ -39,6 +41,7 @@ module nas_lq_sva (
     lq_rd_valid_c1,
     lq_rd_idx_c1,
     lq_rd_fp_c1,
+    lq_rd_fp1_c1,
     lq_psearch_done,
     lq_psearch_done_thread,
     lq_psearch_done_tag,
@@ -46,6 +49,7 @@ module nas_lq_sva (
     lq_train_thread,
     lq_train_pred_idx,
     lq_train_dist,
+    lq_train_hold,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -59,18 +63,21 @@ module nas_lq_sva (
     entry_store_wait,
     flag_valid,
     flag_store,
+    flag_tag,
     mark_valid,
     search_flag,
     search_mark,
     search_thread,
-    coh_flag
+    coh_flag,
+    train_push,
+    train_lost
 );
 
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
   localparam integer SEARCH_PORTS = 2;
-  localparam integer DONE_LATENCY = 4;
+  localparam integer DONE_LATENCY = PSEARCH_DONE_LAT;
   localparam integer TRAIN_DEPTH  = 4;
 
   // ===========================================================================
@@ -88,6 +95,7 @@ module nas_lq_sva (
   input  logic [DISP_SLOTS-1:0]               pred_row_wr_d2;
   input  logic [DISP_SLOTS*LQ_IDX_W-1:0]      pred_row_lq_idx_d2;
   input  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp_d2;
+  input  logic [DISP_SLOTS*SQ_ENTRIES-1:0]    pred_fp1_d2;
   input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_sel_c0;
   input  logic [LD_PIPES-1:0]                 lsm_sel_valid_c0;
   input  logic [LD_PIPES*LQ_ENTRIES-1:0]      lsm_grant_c1;
@@ -103,6 +111,7 @@ module nas_lq_sva (
   input  logic [TID_W-1:0]                    sq_psearch_thread;
   input  logic [TAG_W-1:0]                    sq_psearch_tag;
   input  logic                                pred_train_ready;
+  input  logic [NAS_THREADS-1:0]              pred_train_pending;
   input  logic [NAS_THREADS-1:0]              ordf_ready;
   input  logic [LQ_ENTRIES-1:0]               lq_valid;
   input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
@@ -112,6 +121,7 @@ module nas_lq_sva (
   input  logic [LD_PIPES-1:0]                 lq_rd_valid_c1;
   input  logic [LD_PIPES*LQ_IDX_W-1:0]        lq_rd_idx_c1;
   input  logic [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp_c1;
+  input  logic [LD_PIPES*SQ_ENTRIES-1:0]      lq_rd_fp1_c1;
   input  logic                                lq_psearch_done;
   input  logic [TID_W-1:0]                    lq_psearch_done_thread;
   input  logic [TAG_W-1:0]                    lq_psearch_done_tag;
@@ -119,6 +129,7 @@ module nas_lq_sva (
   input  logic [TID_W-1:0]                    lq_train_thread;
   input  logic [PRED_IDX_W-1:0]               lq_train_pred_idx;
   input  logic [DIST_W-1:0]                   lq_train_dist;
+  input  logic [NAS_THREADS-1:0]              lq_train_hold;
   input  logic [NAS_THREADS-1:0]              ordf_valid;
   input  logic [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
   input  logic [NAS_THREADS-1:0]              lq_ordf_event;
@@ -132,11 +143,14 @@ module nas_lq_sva (
   input  logic [LQ_ENTRIES-1:0]               entry_store_wait;
   input  logic [LQ_ENTRIES-1:0]               flag_valid;
   input  logic [LQ_ENTRIES-1:0]               flag_store;
+  input  logic [LQ_ENTRIES*TAG_W-1:0]         flag_tag;
   input  logic [LQ_ENTRIES-1:0]               mark_valid;
   input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_flag;
   input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_mark;
   input  logic [SEARCH_PORTS*TID_W-1:0]       search_thread;
   input  logic [LQ_ENTRIES-1:0]               coh_flag;
+  input  logic [NAS_THREADS-1:0]              train_push;
+  input  logic [NAS_THREADS-1:0]              train_lost;
 
   // ===========================================================================
   // Reference functions
@@ -146,6 +160,14 @@ module nas_lq_sva (
     logic [ROB_TAG_W-1:0] diff;
     diff = rob_a - rob_b;
     return diff[ROB_TAG_W-1];
+  endfunction
+
+  // store tag a is older than b
+  function automatic logic tag_older(input logic [TAG_W-1:0] tag_a,
+                                     input logic [TAG_W-1:0] tag_b);
+    logic [TAG_W-1:0] diff;
+    diff = tag_a - tag_b;
+    return diff[TAG_W-1];
   endfunction
 
   // a valid flagged load of the thread with this ROB tag that survives this cycle
@@ -199,6 +221,16 @@ module nas_lq_sva (
                      pred_row_wr_d2[s] && lq_valid[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] |->
                      !entry_row[pred_row_lq_idx_d2[s*LQ_IDX_W+:LQ_IDX_W]] &&
                      $onehot0(pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES]));
+
+    // FP1 is one further entry, never without an FP
+    a_row_fp1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pred_row_wr_d2[s] |->
+                     $onehot0(pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES]) &&
+                     ((pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES] &
+                       pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES]) == '0) &&
+                     ((pred_fp1_d2[s*SQ_ENTRIES+:SQ_ENTRIES] == '0) ||
+                      (pred_fp_d2[s*SQ_ENTRIES+:SQ_ENTRIES] != '0)));
   end
 
   a_alloc_distinct :
@@ -248,7 +280,8 @@ module nas_lq_sva (
                      lsm_grant_c1[p*LQ_ENTRIES+lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      lq_valid[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      !lq_flush_kill[lq_rd_idx_c1[p*LQ_IDX_W+:LQ_IDX_W]] &&
-                     $onehot0(lq_rd_fp_c1[p*SQ_ENTRIES+:SQ_ENTRIES]));
+                     $onehot0(lq_rd_fp_c1[p*SQ_ENTRIES+:SQ_ENTRIES]) &&
+                     $onehot0(lq_rd_fp1_c1[p*SQ_ENTRIES+:SQ_ENTRIES]));
 
     a_rd_killed :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,12 +301,16 @@ module nas_lq_sva (
                      parity[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      entry_fwd_pending[ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W]]);
 
+    // A walking load reports its forward outcome in the cycle of its outcome.
     a_res_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ldp_res_valid_c3[p] |->
                      parity[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
                      entry_issued[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
-                     !entry_fwd_pending[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     (!entry_fwd_pending[ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]] ||
+                      (ldp_fwd_valid_c2[p] &&
+                       (ldp_fwd_idx_c2[p*LQ_IDX_W+:LQ_IDX_W] ==
+                        ldp_res_idx_c3[p*LQ_IDX_W+:LQ_IDX_W]))) &&
                      (ldp_res_kind_c3[p*RES_KIND_W+:RES_KIND_W] inside
                       {RES_BOUND, RES_MISS, RES_REPLAY, RES_WAIT_STORE, RES_WAIT_DRAIN, RES_TRAP}));
   end
@@ -324,6 +361,12 @@ module nas_lq_sva (
 
     a_mark_pending :
     assert property (@(posedge clk) disable iff (!rst_n) mark_valid[e] |-> entry_fwd_pending[e]);
+
+    // the training tag only moves to a younger store
+    a_flag_tag_younger :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $past(flag_store[e]) && flag_store[e] |->
+                     !tag_older(flag_tag[e*TAG_W+:TAG_W], $past(flag_tag[e*TAG_W+:TAG_W])));
 
     a_coh_performed :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -401,12 +444,14 @@ module nas_lq_sva (
   // ===========================================================================
   // Training queue
   // ===========================================================================
-  // Reference occupancy: one push per transfer of a load that was
-  // store-flagged when it was picked (the cycle before), while there is room,
-  // and one pop per accepted request.
+  // Reference occupancy: one push per store-flagged load that the request
+  // register takes, in the cycle before, while there is room, and one pop per
+  // accepted request. The per-thread counts give the dispatch hold.
   logic [LQ_ENTRIES-1:0] flag_store_q;
   int                    train_count_q;
   int                    train_fill;
+  int                    queued_q [NAS_THREADS];
+  int                    queued_next [NAS_THREADS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,21 +464,82 @@ module nas_lq_sva (
   always_comb begin
     train_fill = train_count_q;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      if (transfer[t] &&
-          named_store_flag(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], flag_store_q) &&
-          (train_fill < TRAIN_DEPTH)) begin
-        train_fill++;
-      end
+      queued_next[t] = queued_q[t] + int'(train_push[t]) -
+                       int'(lq_train_valid && pred_train_ready && (lq_train_thread == TID_W'(t)));
+      if (train_push[t]) train_fill++;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       train_count_q <= 0;
+      queued_q      <= '{default: 0};
     end else begin
       train_count_q <= train_fill - int'(lq_train_valid && pred_train_ready);
+      queued_q      <= queued_next;
     end
   end
+
+  // a push finds room, a loss finds the queue full
+  a_train_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (train_push[0] -> train_count_q < TRAIN_DEPTH) &&
+                   (train_lost[0] -> train_count_q == TRAIN_DEPTH) &&
+                   (train_push[1] -> train_count_q + int'(train_push[0]) < TRAIN_DEPTH) &&
+                   (train_lost[1] -> train_count_q + int'(train_push[0]) == TRAIN_DEPTH));
+
+  // ROB tag of the request that the thread's last push or loss named
+  logic [NAS_THREADS-1:0]           pushed_q;
+  logic [NAS_THREADS-1:0]           trained_valid_q;
+  logic [NAS_THREADS*ROB_TAG_W-1:0] trained_tag_q;
+  logic [NAS_THREADS-1:0]           trained_valid;
+  logic [NAS_THREADS*ROB_TAG_W-1:0] trained_tag;
+
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      trained_valid[t] = pushed_q[t] || trained_valid_q[t];
+      trained_tag[t*ROB_TAG_W+:ROB_TAG_W] = pushed_q[t] ? ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W] :
+                                                          trained_tag_q[t*ROB_TAG_W+:ROB_TAG_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q        <= '0;
+      trained_valid_q <= '0;
+      trained_tag_q   <= '0;
+    end else begin
+      pushed_q        <= train_push | train_lost;
+      trained_valid_q <= trained_valid;
+      trained_tag_q   <= trained_tag;
+    end
+  end
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_train
+    // every raised request for a store flag was pushed one cycle before it
+    a_train_before_raise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ordf_valid[t] &&
+                     named_store_flag(TID_W'(t), ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W], flag_store_q)
+                     |-> trained_valid[t] &&
+                         trained_tag[t*ROB_TAG_W+:ROB_TAG_W] == ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W]);
+
+    // the pushed request is held while it is queued or with the predictor
+    a_train_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lq_train_hold[t] == (pred_train_pending[t] || (queued_q[t] != 0)));
+
+    a_train_push_then_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) train_push[t] |=> lq_train_hold[t]);
+
+    a_train_queued_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     queued_q[t] >= 0 && queued_q[t] <= TRAIN_DEPTH);
+  end
+
+  a_train_queued_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queued_q[0] + queued_q[1] == train_count_q);
 
   a_train_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -443,7 +549,7 @@ module nas_lq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    train_count_q >= 0 && train_count_q <= TRAIN_DEPTH);
 
-  a_train_hold :
+  a_train_head_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    lq_train_valid && !pred_train_ready |=>
                    lq_train_valid && $stable(lq_train_thread) && $stable(lq_train_pred_idx) &&

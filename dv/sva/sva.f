@@ -9,3 +9,4 @@ dv/sva/nas_amo_sva.sv
 dv/sva/nas_amo_resv_sva.sv
 dv/sva/nas_amo_fence_sva.sv
 dv/sva/nas_amo_hold_sva.sv
+dv/sva/nas_lsu_sva.sv
