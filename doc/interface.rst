@@ -76,7 +76,7 @@ Trap causes use the RISC-V exception codes in the following table.
 =====  ======================================================================
 Code   Use
 =====  ======================================================================
-2      Illegal instruction (LR, SC, AMO and FENCE in this release)
+2      Illegal instruction (not used by the block)
 4      Load address misaligned
 5      Load access fault (any of address bits 63 to 56 set)
 6      Store address misaligned

@@ -1004,6 +1004,8 @@
           else if (cause != x.op.cause)
             fail($sformatf("%s trapped with cause %0d, expected %0d", x.describe(), cause,
                            x.op.cause));
+          else if (cause == CAUSE_LD_MISALIGN && x.op.addr[63:56] != 8'h0)
+            stats.bump("wb_trap_misaligned_out_of_range");
           if (trap && data != 64'h0)
             fail($sformatf("trap writeback of %s carries data %h", x.describe(), data));
           if (trap) stats.bump("wb_trap");
@@ -1200,6 +1202,8 @@
           stats.bump($sformatf("cmpl_trap_cause%0d", x.op.cause));
           if (a != null)
             stats.bump($sformatf("cmpl_trap_%s_cause%0d", kind_name(x.op.kind), x.op.cause));
+          if (x.op.cause == CAUSE_ST_MISALIGN && x.op.addr[63:56] != 8'h0)
+            stats.bump("cmpl_trap_misaligned_out_of_range");
         end
         if (vif.cmpl_data !== 64'h0)
           fail($sformatf("trap completion of %s carries data %h", x.describe(), vif.cmpl_data));
