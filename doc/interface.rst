@@ -76,10 +76,9 @@ Trap causes use the RISC-V exception codes in the following table.
 =====  ======================================================================
 Code   Use
 =====  ======================================================================
-2      Illegal instruction (not used by the block)
 4      Load address misaligned
 5      Load access fault (any of address bits 63 to 56 set)
-6      Store address misaligned
+6      Store or AMO address misaligned (also LR, SC and AMO)
 7      Store access fault (any of address bits 63 to 56 set)
 =====  ======================================================================
 
