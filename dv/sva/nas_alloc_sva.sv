@@ -320,18 +320,24 @@ module nas_alloc_sva (
     return (floor > 2) ? 2 : floor;
   endfunction
 
-  function automatic int unsigned presented(input int thread, input logic [KIND_W-1:0] kind);
+  // Ops of a thread presented for one queue: an LR counts as a load, an SC
+  // or AMO as a store
+  function automatic int unsigned presented(input int thread, input bit store_queue);
     int unsigned count;
     logic [DISP_SLOTS-1:0]        valid;
     logic [DISP_SLOTS*TID_W-1:0]  threads;
     logic [DISP_SLOTS*KIND_W-1:0] kinds;
+    logic [KIND_W-1:0]            kind;
+    bit                           takes;
     valid   = $sampled(disp_valid);
     threads = $sampled(disp_thread);
     kinds   = $sampled(disp_kind);
     count   = 0;
     for (int s = 0; s < DISP_SLOTS; s++) begin
-      if (valid[s] && int'(threads[s*TID_W+:TID_W]) == thread &&
-          kinds[s*KIND_W+:KIND_W] == kind) begin
+      kind  = kinds[s*KIND_W+:KIND_W];
+      takes = store_queue ? (kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO) :
+                            (kind == KIND_LOAD || kind == KIND_LR);
+      if (valid[s] && int'(threads[s*TID_W+:TID_W]) == thread && takes) begin
         count++;
       end
     end
@@ -449,9 +455,9 @@ module nas_alloc_sva (
 
       // Dispatch presents no more loads or stores of a thread than its room
       m_lq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
-          presented(thread, KIND_LOAD) <= room_of(disp_lq_room, thread));
+          presented(thread, 1'b0) <= room_of(disp_lq_room, thread));
       m_sq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
-          presented(thread, KIND_STORE) <= room_of(disp_sq_room, thread));
+          presented(thread, 1'b1) <= room_of(disp_sq_room, thread));
       a_ready_after_flush: assert property (@(posedge clk) disable iff (!rst_n)
           flush_valid && flush_thread == thread |=> !ready_q[thread]);
       a_no_alloc_in_f1: assert property (@(posedge clk) disable iff (!rst_n)

@@ -690,14 +690,15 @@ module tb_nas_alloc;
             kind = (r < 45) ? KIND_LOAD : (r < 80) ? KIND_STORE : (r < 85) ? KIND_LR :
                 (r < 90) ? KIND_SC : (r < 95) ? KIND_AMO : KIND_FENCE;
             valid = ($urandom_range(0, 99) < pct_disp) && (rob_list[t].size() < ROB_LIMIT - 2);
-            // beyond the room a queue op becomes a fence or is not sent
-            if ((kind == KIND_LOAD && lq_left[t] == 0) || (kind == KIND_STORE && sq_left[t] == 0)) begin
+            // beyond the room a queue op (LR counts as a load, SC and AMO as
+            // stores) becomes a fence or is not sent
+            if ((takes_lq(kind) && lq_left[t] == 0) || (takes_sq(kind) && sq_left[t] == 0)) begin
               kind  = KIND_FENCE;
               valid = valid && $urandom_range(0, 1);
             end
           end
-          if (valid && kind == KIND_LOAD) lq_left[t]--;
-          if (valid && kind == KIND_STORE) sq_left[t]--;
+          if (valid && takes_lq(kind)) lq_left[t]--;
+          if (valid && takes_sq(kind)) sq_left[t]--;
           if (valid) sent[t]++;
           disp_thread[s*TID_W+:TID_W] = t;
           disp_kind[s*KIND_W+:KIND_W] = kind;
