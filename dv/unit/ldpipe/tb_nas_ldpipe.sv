@@ -277,7 +277,7 @@ module tb_nas_ldpipe;
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
   int cnt_lr_misalign, cnt_atomic_wait;
   int cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel, cnt_walk_exempt;
-  int cnt_walk_kill;
+  int cnt_walk_kill, cnt_walk_atomic;
   int cnt_wait_hit_c2;
 
   // ===========================================================================
@@ -649,8 +649,10 @@ module tb_nas_ldpipe;
         if (wkr.mask[b] && !sq_msk[e][b]) covered = 1'b0;
         if (wkr.mask[b] && sq_msk[e][b]) overlap = 1'b1;
       end
-      w_full    = match && covered;
-      w_partial = match && overlap && !covered;
+      // an SC or AMO as FP1 is not forwarded from either
+      w_full    = match && covered && !sq_atom[e];
+      w_partial = match && overlap && !covered && !sq_atom[e];
+      if (!killed_ref(wkr.thr, wkr.rob) && match && overlap && sq_atom[e]) cnt_walk_atomic++;
       w_exempt  = w_full && (!sq_fp_searched_c2 || wkr.fcnt == 1);
       w_tag     = sq_tg[e];
       w_data    = sq_dat[e];
@@ -833,8 +835,10 @@ module tb_nas_ldpipe;
           cnt_exempt_single > 0 && cnt_neg > 0 && cnt_wait_hit_c2 > 0);
     check("walk case not reached", cnt_walk_fwd > 0 && cnt_walk_partial > 0 && cnt_walk_none > 0 &&
           cnt_walk_cancel > 0 && cnt_walk_exempt > 0 && cnt_walk_kill > 0);
-    $display("misaligned LR %0d, L1 reads past an SC or AMO %0d", cnt_lr_misalign, cnt_atomic_wait);
-    check("atomic case not reached", cnt_lr_misalign > 0 && cnt_atomic_wait > 0);
+    $display("misaligned LR %0d, L1 reads past an SC or AMO %0d, past an SC or AMO as FP1 %0d",
+             cnt_lr_misalign, cnt_atomic_wait, cnt_walk_atomic);
+    check("atomic case not reached", cnt_lr_misalign > 0 && cnt_atomic_wait > 0 &&
+          cnt_walk_atomic > 0);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
