@@ -554,6 +554,7 @@ module nas_sq (
   wire [TID_W-1:0]                      filt_dec_thread;
   wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   wire [FILTER_IDX_W-1:0]               free_bucket;
+  wire                                  drain_skip;
 
   nas_sq_search u_search (
       .clk                   (clk),
@@ -645,7 +646,8 @@ module nas_sq (
       .sq_free           (sq_free),
       .sq_free_thread    (sq_free_thread),
       .sq_free_idx       (sq_free_idx),
-      .free_bucket       (free_bucket)
+      .free_bucket       (free_bucket),
+      .drain_skip        (drain_skip)
   );
 
   nas_sq_filter u_filter (

@@ -30,7 +30,8 @@ module nas_sq_drain (
     sq_free,
     sq_free_thread,
     sq_free_idx,
-    free_bucket
+    free_bucket,
+    drain_skip
 );
 
 `include "nas_params.vh"
@@ -73,6 +74,9 @@ module nas_sq_drain (
   output wire [TID_W-1:0]                  sq_free_thread;
   output wire [SQ_IDX_W-1:0]               sq_free_idx;
   output wire [FILTER_IDX_W-1:0]           free_bucket;
+
+  // turn of a performed SC or AMO taken
+  output wire                              drain_skip;
 
   // ===========================================================================
   // Offer register and drains in flight
@@ -139,6 +143,7 @@ module nas_sq_drain (
   end
 
   assign sq_dr_valid  = offer_live & ~offer_skip_q;
+  assign drain_skip   = accept & offer_skip_q;
   assign sq_dr_thread = offer_thread_q;
   assign sq_dr_kind   = DRAIN_STORE;
   assign sq_dr_addr   = {offer_addr, {WORD_OFS_W{1'b0}}};

@@ -34,6 +34,7 @@ module nas_sq_sva (
     l1fill_mshr,
     amo_sq_cmpl_ready,
     amo_sq_atomic,
+    amo_sq_performed,
     sq_valid,
     sq_thread,
     sq_tag,
@@ -86,7 +87,8 @@ module nas_sq_sva (
     addr_trap_a2,
     addr_cause_a2,
     data_wr_s2,
-    data_wr_idx_s2
+    data_wr_idx_s2,
+    drain_skip
 );
 
 `include "nas_params.vh"
@@ -128,6 +130,7 @@ module nas_sq_sva (
   input logic [MSHR_W-1:0]                     l1fill_mshr;
   input logic                                  amo_sq_cmpl_ready;
   input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_performed;
   input logic [SQ_ENTRIES-1:0]                 sq_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           sq_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]           sq_tag;
@@ -181,6 +184,7 @@ module nas_sq_sva (
   input logic [CAUSE_W-1:0]                    addr_cause_a2;
   input logic                                  data_wr_s2;
   input logic [SQ_IDX_W-1:0]                   data_wr_idx_s2;
+  input logic                                  drain_skip;
 
   // ===========================================================================
   // Helpers
@@ -558,7 +562,10 @@ module nas_sq_sva (
   // ===========================================================================
   // The checker keeps each thread's drain order as the L1 sees it: a
   // generation that a refusal of a live drain advances, the send and ack
-  // points, and whether the thread waits for the fill of a miss.
+  // points, and whether the thread waits for the fill of a miss. A performed
+  // SC or AMO has its turn on the port as a skip, which makes no request and
+  // moves the send point like an accepted drain. The skip names its thread on
+  // sq_dr_thread.
   logic                 flight1_valid;
   logic [TID_W-1:0]     flight1_thread;
   int                   flight1_gen;
@@ -570,22 +577,25 @@ module nas_sq_sva (
   logic                 wait_ref     [NAS_THREADS];
   logic [MSHR_W-1:0]    wait_mshr_ref[NAS_THREADS];
   logic                 live_refuse;
-  logic [NAS_THREADS-1:0] next_committed;
+  logic [NAS_THREADS-1:0] next_store;
+  logic [NAS_THREADS-1:0] next_skip;
   logic [NAS_THREADS-1:0] sendable;
 
   always_comb begin
     live_refuse = amo_dr_resp_valid && flight2_valid &&
         flight2_gen == gen_ref[flight2_thread] && amo_dr_resp_status != DR_RESP_ACK;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      next_committed[t] = 1'b0;
+      next_store[t] = 1'b0;
+      next_skip[t]  = 1'b0;
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         if (sq_valid[entry] && entry_committed[entry] &&
             thread_of(SQ_IDX_W'(entry)) == TID_W'(t) &&
             tag_of(SQ_IDX_W'(entry)) == send_ref[t]) begin
-          next_committed[t] = 1'b1;
+          if (!amo_sq_atomic[entry]) next_store[t] = 1'b1;
+          if (amo_sq_atomic[entry] && amo_sq_performed[entry]) next_skip[t] = 1'b1;
         end
       end
-      sendable[t] = next_committed[t] && !wait_ref[t] &&
+      sendable[t] = (next_store[t] || next_skip[t]) && !wait_ref[t] &&
           !(live_refuse && flight2_thread == TID_W'(t));
     end
   end
@@ -611,7 +621,8 @@ module nas_sq_sva (
         if (live_refuse && flight2_thread == TID_W'(t)) begin
           gen_ref[t]  <= gen_ref[t] + 1;
           send_ref[t] <= ack_ref[t];
-        end else if (sq_dr_valid && amo_dr_ready && sq_dr_thread == TID_W'(t)) begin
+        end else if (((sq_dr_valid && amo_dr_ready) || drain_skip) &&
+                     sq_dr_thread == TID_W'(t)) begin
           send_ref[t] <= send_ref[t] + 1'b1;
         end
         if (live_refuse && flight2_thread == TID_W'(t) && amo_dr_resp_status == DR_RESP_MISS) begin
@@ -635,17 +646,22 @@ module nas_sq_sva (
       sq_dr_valid && !amo_dr_ready && live_refuse && flight2_thread == sq_dr_thread |=>
       !sq_dr_valid);
 
-  // a thread waiting for its fill makes no request
+  // a thread waiting for its fill makes no request and takes no skip
   a_drain_not_waiting : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_dr_valid |-> !wait_ref[sq_dr_thread]);
+      sq_dr_valid || drain_skip |-> !wait_ref[sq_dr_thread]);
 
-  // a free port is offered the next store of a thread that can send
+  // a free port is offered the next store of a thread that can send, or
+  // passes the turn of its performed SC or AMO
   a_drain_port_used : assert property (@(posedge clk) disable iff (!rst_n)
-      !sq_dr_valid && |sendable |=> sq_dr_valid);
+      !sq_dr_valid && !drain_skip && |sendable |=> sq_dr_valid || drain_skip);
 
-  // the offer names the next store of its thread
+  // the offer names the next store of its thread, never an SC or AMO
   a_drain_in_order : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_dr_valid && !$past(sq_dr_valid && !amo_dr_ready) |-> next_committed[sq_dr_thread]);
+      sq_dr_valid && !$past(sq_dr_valid && !amo_dr_ready) |-> next_store[sq_dr_thread]);
+
+  // a skip is the turn of the next entry of its thread, a performed SC or AMO
+  a_drain_skip_in_order : assert property (@(posedge clk) disable iff (!rst_n)
+      drain_skip |-> !sq_dr_valid && next_skip[sq_dr_thread]);
 
   a_drain_kind : assert property (@(posedge clk) disable iff (!rst_n)
       sq_dr_valid |-> sq_dr_kind == DRAIN_STORE && sq_dr_addr[WORD_OFS_W-1:0] == '0);
