@@ -16,6 +16,8 @@ module nas_lsu_sva (
     lq_flush_kill,
     sq_valid,
     sq_completed,
+    amo_load_hold,
+    amo_sel_block,
     lsm_sel_c0,
     lsm_sel_valid_c0
 );
@@ -40,6 +42,8 @@ module nas_lsu_sva (
   input logic [LQ_ENTRIES-1:0]            lq_flush_kill;
   input logic [SQ_ENTRIES-1:0]            sq_valid;
   input logic [SQ_ENTRIES-1:0]            sq_completed;
+  input logic [LQ_ENTRIES-1:0]            amo_load_hold;
+  input logic [LD_PIPES-1:0]              amo_sel_block;
   input logic [LD_PIPES*LQ_ENTRIES-1:0]   lsm_sel_c0;
   input logic [LD_PIPES-1:0]              lsm_sel_valid_c0;
 
@@ -76,7 +80,10 @@ module nas_lsu_sva (
   // ===========================================================================
   // A row is written from the predictor and loses every column whose store is
   // gone or completed, in the same cycle as a write too. A load is ready when
-  // the LQ allows its issue and its row is empty.
+  // the LQ allows its issue, its row is empty and the atomics unit does not
+  // hold it (a FENCE, an AMO, an older LR or SC with aq, an LR before the
+  // head). A cycle in which its pipe lends the L1 slot to a locked load does
+  // not count either.
   logic [SQ_ENTRIES-1:0] keep;
   logic [SQ_ENTRIES-1:0] row_q [LQ_ENTRIES];
   logic [LQ_ENTRIES-1:0] ready;
@@ -102,7 +109,8 @@ module nas_lsu_sva (
 
   always_comb begin
     for (int i = 0; i < loop_entries; i++) begin
-      ready[i] = lq_issue_ok[i] && ((row_q[i] & keep) == '0);
+      ready[i] = lq_issue_ok[i] && ((row_q[i] & keep) == '0) && !amo_load_hold[i] &&
+                 !amo_sel_block[i%LD_PIPES];
     end
   end
 
