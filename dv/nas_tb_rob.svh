@@ -1034,6 +1034,7 @@
         if (x.op.kind == KIND_LR) check_lr_start(x);
         check_load_order(x);
       end
+      release_dependent_data();
     endfunction
 
     // An LR reads the L1 at the head of its thread, after the thread's older
@@ -1136,7 +1137,6 @@
           stats.bump("fence_store_rule_checked");
         end
       end
-      release_dependent_data();
     endfunction
 
     // Store data that a test ties to an older load of the thread is sent in
