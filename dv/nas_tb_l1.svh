@@ -93,6 +93,10 @@
     nas_dr_resp        drv_dr_resp;
     longint            last_ack;
 
+    // cycles of the recent drain acks of each thread, stores, SCs and
+    // unlocking drains alike
+    longint            ack_at[THREADS][$];
+
     // drain port control of the directed tests
     bit                dr_overlap;
     bit                dr_hold;
@@ -149,6 +153,7 @@
       fill_at.delete();
       for (int t = 0; t < THREADS; t++) begin
         cs[t].delete();
+        ack_at[t].delete();
         send_ptr[t]     = 0;
         refused[t]      = 1'b0;
         refused_resp[t] = NEVER;
@@ -932,6 +937,8 @@
         r.store.acked     = 1'b1;
         r.store.ack_cycle = cycle;
         last_ack          = cycle;
+        ack_at[r.thread].push_back(cycle);
+        if (ack_at[r.thread].size() > 64) void'(ack_at[r.thread].pop_front());
       end else begin
         last_refusal[r.thread] = cycle;
         if (refused[r.thread] && r.refusal == refusal_id[r.thread] && r.refusal != 0)

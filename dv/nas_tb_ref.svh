@@ -344,20 +344,18 @@
         for (int i = 0; i < rob.rob[t].size(); i++) begin
           nas_inst x;
           x = rob.rob[t][i];
-          if (x.is_load() && x.wb_done && x.wb_cycle == cycle && !x.wb_trap && x.wb_req != null)
+          if ((x.is_load() || x.op.kind == KIND_LR) && x.wb_done && x.wb_cycle == cycle &&
+              !x.wb_trap && x.wb_req != null)
             measure_execution(x);
         end
     endfunction
 
     // A drain ack of the thread between two requests of a load: the load
-    // waited for a store to drain and executes again.
+    // waited for a store, SC or AMO to drain and executes again.
     function bit ack_between(int t, longint from, longint to);
-      for (int i = l1.send_ptr[t] - 1; i >= 0; i--) begin
-        nas_inst s;
-        s = l1.cs[t][i];
-        if (!s.acked) continue;
-        if (s.ack_cycle < from) return 1'b0;
-        if (s.ack_cycle < to) return 1'b1;
+      for (int i = l1.ack_at[t].size() - 1; i >= 0; i--) begin
+        if (l1.ack_at[t][i] < from) return 1'b0;
+        if (l1.ack_at[t][i] < to) return 1'b1;
       end
       return 1'b0;
     endfunction
