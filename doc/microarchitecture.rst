@@ -334,7 +334,7 @@ Signal                        Meaning
                               of ``ldp_res_mshr_c3``), ``RES_REPLAY`` (retries
                               after ``REPLAY_DELAY`` cycles),
                               ``RES_WAIT_STORE`` and ``RES_WAIT_DRAIN`` (wait
-                              until ``alloc_sq_head_tag`` of the thread is not
+                              until ``amo_sq_drain_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
 ``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
@@ -401,11 +401,13 @@ Module                Contents
 An SC or AMO entry (``amo_sq_atomic``) takes part in both searches and in
 the filter like a store. It is completed (``sq_completed``) only once
 ``amo_sq_performed`` is set, so a load that predicts it waits in the matrix
-until its write is in the L1. The SQ reports only its trap. The drain
-passes a committed, performed entry without an L1 request: its offer is
-accepted at once and acks itself two cycles later, which frees the entry and
-its filter count in order. An entry that is atomic and not performed is not
-drained.
+until its write is in the L1. The SQ reports only its trap. Its filter
+count is taken out when ``amo_sq_release`` names the entry, one cycle after
+the unlocking drain of an AMO is accepted or an SC has its outcome. The
+drain passes a committed, performed entry without an L1 request: its offer
+is accepted at once and acks itself two cycles later, which frees the entry
+in order. An entry that is atomic and not performed is not drained. Only
+the ack of a drain request takes a store's count out of the filter.
 
 The store-address pipe registers the operands in the cycle they arrive (a0),
 adds base and immediate and checks the range in a1, and in a2 checks
@@ -434,6 +436,12 @@ Signal                        Meaning
 ``amo_fp_atomic_c2[p]``       The FP of pipe ``p`` names an SC or AMO
 ``amo_sq_atomic``             SQ entries that hold an SC or AMO
 ``amo_sq_performed``          SC or AMO entries whose outcome is final
+``amo_sq_release``            Flop, one-hot: the SQ takes the filter count of
+                              this SC or AMO entry out
+``amo_sq_drain_tag[t]``       ``alloc_sq_head_tag[t]``, plus one while the
+                              oldest entry of thread ``t`` is a performed SC
+                              or AMO. The load pipes, the LQ and the FENCE
+                              trackers take it as the thread's drained point.
 ``amo_ld_resp_valid[p]``      L1 load response for the load pipe, with the
                               response to a locked load removed
 ``amo_dr_*``                  Drain handshake and responses of SQ drains
@@ -576,9 +584,10 @@ re-executed load sees its own training. A push into a full queue is dropped.
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
 a hash of the 8-byte word address. A store is counted from its pre-commit
-search until its drain ack or its flush. A load that reads a non-zero count
-while older stores of its thread are still in the SQ waits until
-``alloc_sq_head_tag`` reaches the smaller of its store tail and the search
+search until its drain ack or its flush, and an SC or AMO until its write or
+SC outcome. A load that reads a non-zero count while older stores of its
+thread are still undrained (behind ``amo_sq_drain_tag``) waits until
+``amo_sq_drain_tag`` reaches the smaller of its store tail and the search
 pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
 searched. The same exemption applies to a forward from FP1, with FP1's
@@ -828,7 +837,10 @@ State                  Work
 The outcome of an SC or AMO marks its entry performed, which completes it
 (Section 4.6), and an SC outcome clears the reservation. The entry stays in
 the SQ until its commit and leaves through the drain without a second
-write, so only the drain path releases the entry and its filter count. The
+write, so only the drain path releases the entry. Its filter count is
+released earlier, and ``amo_sq_drain_tag`` counts it as drained while it
+waits for its commit, so that a younger load does not wait for a write that
+is already in the L1. The
 ROB sends no flush of a started SC or AMO, and the bound checker asserts it.
 A trapped SC or AMO never starts and is reported by the SQ.
 

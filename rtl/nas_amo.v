@@ -103,7 +103,9 @@ module nas_amo (
     amo_lq_lr,
     amo_fp_atomic_c2,
     amo_sq_atomic,
-    amo_sq_performed
+    amo_sq_performed,
+    amo_sq_release,
+    amo_sq_drain_tag
 );
 
 `include "nas_params.vh"
@@ -239,6 +241,8 @@ module nas_amo (
   output wire [LD_PIPES-1:0]                 amo_fp_atomic_c2;
   output wire [SQ_ENTRIES-1:0]               amo_sq_atomic;
   output wire [SQ_ENTRIES-1:0]               amo_sq_performed;
+  output wire [SQ_ENTRIES-1:0]               amo_sq_release;
+  output wire [NAS_THREADS*TAG_W-1:0]        amo_sq_drain_tag;
 
   // rl needs no logic: an atomic runs only at the head once older stores
   // have drained, which orders every older op before it.
@@ -327,10 +331,35 @@ module nas_amo (
   assign amo_sq_performed = entry_performed;
 
   // ===========================================================================
+  // Filter count release
+  // ===========================================================================
+  // An SC or AMO leaves the searched-store filter when its write is in the L1
+  // (the unlocking drain accepted) or the SC has its outcome. Its entry is
+  // freed only after its commit, and younger loads must not wait that long
+  // for a store that has already drained.
+  wire                                       exec_sc;
+  wire                                       count_release;
+  reg  [SQ_ENTRIES-1:0]                      release_q;
+
+  assign exec_sc       = |(exec_entry & entry_sc);
+  assign count_release = exec_sc ? exec_perform : exec_release;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= {SQ_ENTRIES{1'b0}};
+    end else begin
+      release_q <= count_release ? exec_entry : {SQ_ENTRIES{1'b0}};
+    end
+  end
+
+  assign amo_sq_release = release_q;
+
+  // ===========================================================================
   // Older stores drained
   // ===========================================================================
   wire [NAS_THREADS-1:0]                     drained;
   wire [NAS_THREADS-1:0]                     sq_finish;
+  wire [NAS_THREADS-1:0]                     head_done;
 
   genvar thread;
   generate
@@ -346,6 +375,13 @@ module nas_amo (
       assign drained[thread]   = ~|(sq_valid & sq_committed & mine);
       assign sq_finish[thread] = exec_release && (exec_thread == THREAD_ID) &&
                                  (|(exec_entry & entry_hold));
+
+      // A performed SC or AMO is the oldest entry of its thread and has
+      // drained, although its entry waits for commit, so the drain tag of
+      // the thread steps over it.
+      assign head_done[thread] = |(sq_valid & entry_performed & mine);
+      assign amo_sq_drain_tag[thread*TAG_W+:TAG_W] = alloc_sq_head_tag[thread*TAG_W+:TAG_W] +
+          {{(TAG_W - 1) {1'b0}}, head_done[thread]};
     end
   endgenerate
 
@@ -569,7 +605,7 @@ module nas_amo (
       .alloc_lq_wr_d0        (alloc_lq_wr_d0),
       .alloc_lq_idx_d0       (alloc_lq_idx_d0),
       .alloc_store_tag_d0    (alloc_store_tag_d0),
-      .alloc_sq_head_tag     (alloc_sq_head_tag),
+      .alloc_sq_head_tag     (amo_sq_drain_tag),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),

@@ -394,6 +394,9 @@ module nas_lsu (
   wire [LD_PIPES-1:0]                   amo_fp_atomic_c2;
   wire [SQ_ENTRIES-1:0]                 amo_sq_atomic;
   wire [SQ_ENTRIES-1:0]                 amo_sq_performed;
+  wire [SQ_ENTRIES-1:0]                 amo_sq_release;
+  // SQ head tag with a performed SC or AMO at the head counted as drained
+  wire [NAS_THREADS*TAG_W-1:0]          amo_sq_drain_tag;
   wire [LD_PIPES-1:0]                   amo_ld_resp_valid;
 
   // registers
@@ -558,7 +561,7 @@ module nas_lsu (
       .pred_hash_d0          (pred_hash_d0),
       .alloc_lq_commit       (alloc_lq_commit),
       .alloc_lq_commit_idx   (alloc_lq_commit_idx),
-      .alloc_sq_head_tag     (alloc_sq_head_tag),
+      .alloc_sq_head_tag     (amo_sq_drain_tag),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
@@ -665,7 +668,7 @@ module nas_lsu (
           .alloc_flush_f1        (alloc_flush_f1),
           .alloc_flush_thread_f1 (alloc_flush_thread_f1),
           .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
-          .alloc_sq_head_tag     (alloc_sq_head_tag),
+          .alloc_sq_head_tag     (amo_sq_drain_tag),
           .lq_rd_valid_c1        (lq_rd_valid_c1[pipe]),
           .lq_rd_idx_c1          (lq_rd_idx_c1[pipe*LQ_IDX_W+:LQ_IDX_W]),
           .lq_rd_thread_c1       (lq_rd_thread_c1[pipe]),
@@ -776,6 +779,7 @@ module nas_lsu (
       .amo_sq_cmpl_ready     (amo_sq_cmpl_ready),
       .amo_sq_atomic         (amo_sq_atomic),
       .amo_sq_performed      (amo_sq_performed),
+      .amo_sq_release        (amo_sq_release),
       .sq_valid              (sq_valid),
       .sq_thread             (sq_thread),
       .sq_tag                (sq_tag),
@@ -928,7 +932,9 @@ module nas_lsu (
       .amo_lq_lr             (amo_lq_lr),
       .amo_fp_atomic_c2      (amo_fp_atomic_c2),
       .amo_sq_atomic         (amo_sq_atomic),
-      .amo_sq_performed      (amo_sq_performed)
+      .amo_sq_performed      (amo_sq_performed),
+      .amo_sq_release        (amo_sq_release),
+      .amo_sq_drain_tag      (amo_sq_drain_tag)
   );
 
   // ===========================================================================

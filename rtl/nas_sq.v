@@ -44,6 +44,7 @@ module nas_sq (
     amo_sq_cmpl_ready,
     amo_sq_atomic,
     amo_sq_performed,
+    amo_sq_release,
     sq_valid,
     sq_thread,
     sq_tag,
@@ -152,9 +153,11 @@ module nas_sq (
   input  wire [MSHR_W-1:0]                   l1fill_mshr;
   input  wire                                amo_sq_cmpl_ready;
 
-  // SC and AMO entries, and those the atomics unit has performed
+  // SC and AMO entries, those the atomics unit has performed, and the one
+  // whose filter count ends
   input  wire [SQ_ENTRIES-1:0]               amo_sq_atomic;
   input  wire [SQ_ENTRIES-1:0]               amo_sq_performed;
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_release;
 
   // per-entry state
   output wire [SQ_ENTRIES-1:0]               sq_valid;
@@ -554,6 +557,7 @@ module nas_sq (
   wire [TID_W-1:0]                      filt_dec_thread;
   wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   wire [FILTER_IDX_W-1:0]               free_bucket;
+  wire                                  free_store;
   wire                                  drain_skip;
 
   nas_sq_search u_search (
@@ -647,8 +651,28 @@ module nas_sq (
       .sq_free_thread    (sq_free_thread),
       .sq_free_idx       (sq_free_idx),
       .free_bucket       (free_bucket),
+      .free_store        (free_store),
       .drain_skip        (drain_skip)
   );
+
+  // filter count of an SC or AMO, named one-hot by the atomics unit
+  reg                                   release_valid;
+  reg  [TID_W-1:0]                      release_thread;
+  reg  [FILTER_IDX_W-1:0]               release_bucket;
+
+  always @(*) begin : p_release
+    integer entry;
+    release_valid  = 1'b0;
+    release_thread = {TID_W{1'b0}};
+    release_bucket = {FILTER_IDX_W{1'b0}};
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      release_valid  = release_valid | amo_sq_release[entry];
+      release_thread = release_thread |
+          ({TID_W{amo_sq_release[entry]}} & entry_thread[entry*TID_W+:TID_W]);
+      release_bucket = release_bucket | ({FILTER_IDX_W{amo_sq_release[entry]}} &
+          entry_bucket[entry*FILTER_IDX_W+:FILTER_IDX_W]);
+    end
+  end
 
   nas_sq_filter u_filter (
       .clk                  (clk),
@@ -656,9 +680,12 @@ module nas_sq (
       .filt_inc_valid       (filt_inc_valid),
       .filt_inc_thread      (filt_inc_thread),
       .filt_inc_bucket      (filt_inc_bucket),
-      .filt_ack_valid       (sq_free),
+      .filt_ack_valid       (free_store),
       .filt_ack_thread      (sq_free_thread),
       .filt_ack_bucket      (free_bucket),
+      .filt_rel_valid       (release_valid),
+      .filt_rel_thread      (release_thread),
+      .filt_rel_bucket      (release_bucket),
       .filt_dec_valid       (filt_dec_valid),
       .filt_dec_thread      (filt_dec_thread),
       .filt_dec_count       (filt_dec_count),

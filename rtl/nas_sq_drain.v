@@ -31,6 +31,7 @@ module nas_sq_drain (
     sq_free_thread,
     sq_free_idx,
     free_bucket,
+    free_store,
     drain_skip
 );
 
@@ -74,6 +75,7 @@ module nas_sq_drain (
   output wire [TID_W-1:0]                  sq_free_thread;
   output wire [SQ_IDX_W-1:0]               sq_free_idx;
   output wire [FILTER_IDX_W-1:0]           free_bucket;
+  output wire                              free_store;
 
   // turn of a performed SC or AMO taken
   output wire                              drain_skip;
@@ -167,6 +169,10 @@ module nas_sq_drain (
   assign sq_free_thread = flight2_thread_q;
   assign sq_free_idx    = flight2_idx_q;
   assign free_bucket    = flight2_bucket_q;
+
+  // An SC or AMO has left the filter when its write was made, so only the
+  // ack of a drain request takes a count out.
+  assign free_store     = resp_live & (amo_dr_resp_status == DR_RESP_ACK);
 
   // ===========================================================================
   // Per-thread drain order

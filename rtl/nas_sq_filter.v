@@ -11,6 +11,9 @@ module nas_sq_filter (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
+    filt_rel_valid,
+    filt_rel_thread,
+    filt_rel_bucket,
     filt_dec_valid,
     filt_dec_thread,
     filt_dec_count,
@@ -45,6 +48,11 @@ module nas_sq_filter (
   input  wire [TID_W-1:0]                       filt_ack_thread;
   input  wire [FILTER_IDX_W-1:0]                filt_ack_bucket;
 
+  // decrement at the write of an SC or AMO
+  input  wire                                   filt_rel_valid;
+  input  wire [TID_W-1:0]                       filt_rel_thread;
+  input  wire [FILTER_IDX_W-1:0]                filt_rel_bucket;
+
   // decrements of flushed searched stores
   input  wire                                   filt_dec_valid;
   input  wire [TID_W-1:0]                       filt_dec_thread;
@@ -73,6 +81,7 @@ module nas_sq_filter (
         reg  [FILTER_CNT_W-1:0] count_q;
         wire                    plus;
         wire                    minus_ack;
+        wire                    minus_rel;
         wire [FILTER_DEC_W-1:0] minus_flush;
         wire [FILTER_CNT_W-1:0] minus_total;
 
@@ -80,15 +89,18 @@ module nas_sq_filter (
             (filt_inc_bucket == BUCKET_ID);
         assign minus_ack = filt_ack_valid & (filt_ack_thread == THREAD_ID) &
             (filt_ack_bucket == BUCKET_ID);
+        assign minus_rel = filt_rel_valid & (filt_rel_thread == THREAD_ID) &
+            (filt_rel_bucket == BUCKET_ID);
         assign minus_flush = (filt_dec_valid && (filt_dec_thread == THREAD_ID)) ?
             filt_dec_count[bkt*FILTER_DEC_W+:FILTER_DEC_W] : {FILTER_DEC_W{1'b0}};
         assign minus_total = {{(FILTER_CNT_W - FILTER_DEC_W) {1'b0}}, minus_flush} +
-            {{(FILTER_CNT_W - 1) {1'b0}}, minus_ack};
+            {{(FILTER_CNT_W - 1) {1'b0}}, minus_ack} + {{(FILTER_CNT_W - 1) {1'b0}}, minus_rel};
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             count_q <= {FILTER_CNT_W{1'b0}};
-          end else if (plus || minus_ack || (minus_flush != {FILTER_DEC_W{1'b0}})) begin
+          end else if (plus || minus_ack || minus_rel ||
+                       (minus_flush != {FILTER_DEC_W{1'b0}})) begin
             count_q <= count_q + {{(FILTER_CNT_W - 1) {1'b0}}, plus} - minus_total;
           end
         end

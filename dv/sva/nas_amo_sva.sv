@@ -56,6 +56,9 @@ module nas_amo_sva (
     lock_flight2_q,
     entry_atomic,
     entry_performed,
+    sq_thread,
+    amo_sq_release,
+    head_done,
     resv_valid,
     resv_addr,
     resv_set,
@@ -129,6 +132,9 @@ module nas_amo_sva (
   input  logic                                lock_flight2_q;
   input  logic [SQ_ENTRIES-1:0]               entry_atomic;
   input  logic [SQ_ENTRIES-1:0]               entry_performed;
+  input  logic [SQ_ENTRIES*TID_W-1:0]         sq_thread;
+  input  logic [SQ_ENTRIES-1:0]               amo_sq_release;
+  input  logic [NAS_THREADS-1:0]              head_done;
   input  logic [NAS_THREADS-1:0]              resv_valid;
   input  logic [NAS_THREADS*WORD_ADDR_W-1:0]  resv_addr;
   input  logic [NAS_THREADS-1:0]              resv_set;
@@ -323,6 +329,37 @@ module nas_amo_sva (
   a_performed_atomic :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (entry_performed & sq_valid & ~entry_atomic) == '0);
+
+  // A performed entry is the oldest of its thread, so the drain tag steps
+  // over at most one entry a thread
+  function automatic int performed_of(input int thread);
+    int                         count;
+    logic [SQ_ENTRIES-1:0]       valid;
+    logic [SQ_ENTRIES-1:0]       performed;
+    logic [SQ_ENTRIES*TID_W-1:0] threads;
+    valid     = $sampled(sq_valid);
+    performed = $sampled(entry_performed);
+    threads   = $sampled(sq_thread);
+    count     = 0;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (valid[e] && performed[e] && int'(threads[e*TID_W+:TID_W]) == thread) count++;
+    end
+    return count;
+  endfunction
+
+  generate
+    for (genvar t = 0; t < NAS_THREADS; t++) begin : g_head_done
+      a_one_performed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       performed_of(t) <= 1 && head_done[t] == (performed_of(t) == 1));
+    end
+  endgenerate
+
+  // the filter count of an SC or AMO is released once, one cycle after its
+  // write or SC outcome
+  a_release_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0(amo_sq_release) && (amo_sq_release & ~entry_atomic) == '0);
 
   a_gate_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -35,6 +35,7 @@ module nas_sq_sva (
     amo_sq_cmpl_ready,
     amo_sq_atomic,
     amo_sq_performed,
+    amo_sq_release,
     sq_valid,
     sq_thread,
     sq_tag,
@@ -131,6 +132,7 @@ module nas_sq_sva (
   input logic                                  amo_sq_cmpl_ready;
   input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
   input logic [SQ_ENTRIES-1:0]                 amo_sq_performed;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_release;
   input logic [SQ_ENTRIES-1:0]                 sq_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           sq_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]           sq_tag;
@@ -244,8 +246,16 @@ module nas_sq_sva (
         if (filt_inc_valid && filt_inc_thread == TID_W'(t) && filt_inc_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]++;
         end
-        if (sq_free && sq_free_thread == TID_W'(t) && free_bucket == FILTER_IDX_W'(b)) begin
+        // an SC or AMO leaves the filter at its release, not at its free
+        if (sq_free && !amo_sq_atomic[sq_free_idx] && sq_free_thread == TID_W'(t) &&
+            free_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]--;
+        end
+        for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+          if (amo_sq_release[entry] && sq_thread[entry*TID_W+:TID_W] == TID_W'(t) &&
+              entry_bucket[entry*FILTER_IDX_W+:FILTER_IDX_W] == FILTER_IDX_W'(b)) begin
+            filter_next[t][b]--;
+          end
         end
         if (filt_dec_valid && filt_dec_thread == TID_W'(t)) begin
           filter_next[t][b] -= int'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]);
@@ -694,8 +704,8 @@ module nas_sq_sva (
       !filter_bad_high);
 
   // The checker marks each counted store by entry, from its p1 stage to its
-  // drain ack or flush, and works out what a flush must take out of each
-  // bucket one cycle later.
+  // drain ack, its release (an SC or AMO) or its flush, and works out what a
+  // flush must take out of each bucket one cycle later.
   logic [SQ_ENTRIES-1:0] search_p1;
   logic [SQ_ENTRIES-1:0] counted_ref;
   int                    dec_next    [FILTER_BUCKETS];
@@ -730,7 +740,8 @@ module nas_sq_sva (
     end else begin
       search_p1 <= search_set;
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        if (sq_flush_kill[entry] || (sq_free && sq_free_idx == SQ_IDX_W'(entry))) begin
+        if (sq_flush_kill[entry] || (sq_free && sq_free_idx == SQ_IDX_W'(entry)) ||
+            amo_sq_release[entry]) begin
           counted_ref[entry] <= 1'b0;
         end else if (filt_inc_valid && search_p1[entry]) begin
           counted_ref[entry] <= 1'b1;
@@ -744,6 +755,15 @@ module nas_sq_sva (
 
   a_filter_inc_entry : assert property (@(posedge clk) disable iff (!rst_n)
       filt_inc_valid |-> $onehot(search_p1));
+
+  // an SC or AMO is released once, while counted, and is gone from the
+  // filter by its free
+  a_filter_release_entry : assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(amo_sq_release) &&
+      ((amo_sq_release & ~(sq_valid & amo_sq_atomic & counted_ref)) == '0));
+
+  a_filter_release_before_free : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_free && amo_sq_atomic[sq_free_idx] |-> !counted_ref[sq_free_idx]);
 
   a_filter_dec_cycle : assert property (@(posedge clk) disable iff (!rst_n)
       filt_dec_valid == dec_ref_valid);

@@ -119,6 +119,8 @@ module tb_nas_amo;
   wire  [LD_PIPES-1:0]               amo_fp_atomic_c2;
   wire  [SQ_ENTRIES-1:0]             amo_sq_atomic;
   wire  [SQ_ENTRIES-1:0]             amo_sq_performed;
+  wire  [SQ_ENTRIES-1:0]             amo_sq_release;
+  wire  [NAS_THREADS*TAG_W-1:0]      amo_sq_drain_tag;
 
   nas_amo dut (.*);
 
@@ -148,6 +150,7 @@ module tb_nas_amo;
     bit          started;
     bit          committed;
     bit          drained;
+    bit          released;     // filter count of an SC or AMO released
     bit [63:0]   result;
   } op_t;
 
@@ -229,6 +232,11 @@ module tb_nas_amo;
   int cnt_amo, cnt_amo_miss, cnt_amo_replay, cnt_lr, cnt_lr_aq, cnt_fence, cnt_held;
   int cnt_store_drain, cnt_flush, cnt_sq_report, cnt_inv, cnt_withdraw;
   int cnt_amo_op [9];
+  int cnt_release;
+
+  // filter release due for an AMO one cycle after its unlocking drain
+  longint    release_at;
+  int        release_sq;
 
   task automatic fail(input string msg);
     errors++;
@@ -705,6 +713,35 @@ module tb_nas_amo;
   // Checks of the outputs of this cycle
   // ===========================================================================
   task automatic check_outputs(input bit flush_now, input int flush_t, input bit [7:0] flush_tag);
+    // Filter release of an SC or AMO: an AMO's one cycle after its unlocking
+    // drain is accepted, an SC's at its outcome, no later than its completion
+    if (amo_sq_release != '0) begin
+      int u;
+      int k;
+      u = -1;
+      k = -1;
+      if (!$onehot(amo_sq_release)) fail("filter release names more than one entry");
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        for (int j = 0; j < prog[t].size(); j++) begin
+          if (prog[t][j].sq >= 0 && !prog[t][j].committed && amo_sq_release[prog[t][j].sq]) begin
+            u = t;
+            k = j;
+          end
+        end
+      end
+      if (k < 0 || !(prog[u][k].kind == KIND_SC || prog[u][k].kind == KIND_AMO)) begin
+        fail("filter release of no SC or AMO");
+      end else begin
+        if (prog[u][k].released) fail("second filter release of an SC or AMO");
+        if (prog[u][k].kind == KIND_AMO && !(release_at == cycle && release_sq == prog[u][k].sq))
+          fail("AMO filter release not in the cycle after its unlocking drain");
+        prog[u][k].released = 1'b1;
+        cnt_release++;
+      end
+    end else if (release_at == cycle) begin
+      fail("no filter release in the cycle after an unlocking drain");
+    end
+
     // drain port
     if (l1dr_req_valid && l1dr_req_ready) begin
       int g;
@@ -762,6 +799,8 @@ module tb_nas_amo;
             if (prog[t][k].kind == KIND_AMO && prog[t][k].started && !prog[t][k].ended) begin
               if (mem[g] !== prog[t][k].result) fail("AMO wrote a wrong value");
               prog[t][k].ended = 1'b1;
+              release_at = cycle + 1;
+              release_sq = prog[t][k].sq;
             end
           end
         end
@@ -831,6 +870,8 @@ module tb_nas_amo;
           op_t o;
           o = prog[t][k];
           if (cmpl_trap) fail("completion with a trap");
+          if ((o.kind == KIND_SC || o.kind == KIND_AMO) && !o.released)
+            fail("SC or AMO completed before its filter release");
           if (flush_now && flush_t == t && !o.committed && ((o.rob - flush_tag) & 8'h80) == 0)
             fail("completion of a flushed op");
           case (o.kind)
@@ -907,6 +948,9 @@ module tb_nas_amo;
     errors = 0;
     cycle  = 0;
     idle_cycles = 0;
+    release_at  = -1;
+    release_sq  = -1;
+    cnt_release = 0;
     clear_inputs();
     lq_valid = '0; lq_thread = '0; lq_rob_tag = '0; lq_bound = '0;
     sq_valid = '0; sq_thread = '0; sq_rob_tag = '0; sq_committed = '0; sq_done = '0;
@@ -1044,12 +1088,13 @@ module tb_nas_amo;
              cnt_sc_ok, cnt_sc_fail_start, cnt_sc_fail_later, cnt_sc_miss, cnt_sc_retry, cnt_withdraw);
     $display("AMO %0d (misses %0d, replays %0d), LR %0d (aq %0d), FENCE %0d, flushes %0d",
              cnt_amo, cnt_amo_miss, cnt_amo_replay, cnt_lr, cnt_lr_aq, cnt_fence, cnt_flush);
-    $display("held load cycles %0d, store drains %0d, SQ reports %0d, invalidations %0d",
-             cnt_held, cnt_store_drain, cnt_sq_report, cnt_inv);
+    $display("held load cycles %0d, store drains %0d, SQ reports %0d, invalidations %0d, filter releases %0d",
+             cnt_held, cnt_store_drain, cnt_sq_report, cnt_inv, cnt_release);
     for (int i = 0; i < 9; i++) if (cnt_amo_op[i] == 0) fail($sformatf("AMO op %0d not reached", i));
     if (cnt_sc_ok == 0 || cnt_sc_fail_start == 0 || cnt_sc_fail_later == 0 || cnt_sc_miss == 0 ||
         cnt_sc_retry == 0 || cnt_amo_miss == 0 || cnt_amo_replay == 0 || cnt_lr_aq == 0 ||
-        cnt_flush == 0 || cnt_held == 0 || cnt_store_drain == 0 || cnt_sq_report == 0) begin
+        cnt_flush == 0 || cnt_held == 0 || cnt_store_drain == 0 || cnt_sq_report == 0 ||
+        cnt_release == 0) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin

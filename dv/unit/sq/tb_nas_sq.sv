@@ -107,6 +107,7 @@ module tb_nas_sq;
   wire  [SQ_IDX_W-1:0]                 sq_free_idx;
   logic [SQ_ENTRIES-1:0]               amo_sq_atomic;
   logic [SQ_ENTRIES-1:0]               amo_sq_performed;
+  logic [SQ_ENTRIES-1:0]               amo_sq_release;
   wire  [SQ_ENTRIES-1:0]               sq_committed;
   wire  [SQ_ENTRIES-1:0]               sq_done;
   wire  [SQ_ENTRIES*WORD_ADDR_W-1:0]   sq_word_addr;
@@ -161,6 +162,7 @@ module tb_nas_sq;
       .amo_sq_cmpl_ready     (amo_sq_cmpl_ready),
       .amo_sq_atomic         (amo_sq_atomic),
       .amo_sq_performed      (amo_sq_performed),
+      .amo_sq_release        (amo_sq_release),
       .sq_committed          (sq_committed),
       .sq_done               (sq_done),
       .sq_word_addr          (sq_word_addr),
@@ -277,6 +279,8 @@ module tb_nas_sq;
     bit                     l1_written;
     bit                     atomic;
     bit                     performed;
+    bit                     released;
+    longint                 release_cycle;
   } store_t;
 
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -483,11 +487,17 @@ module tb_nas_sq;
     return n;
   endfunction
 
+  // A released SC or AMO leaves the count at the end of its release cycle
   function automatic int filter_count(input bit [TID_W-1:0] t, input bit [FILTER_IDX_W-1:0] b);
     int n;
     n = 0;
     for (int k = 0; k < order[t].size(); k++) begin
-      if (st[order[t][k]].searched && bucket_of(st[order[t][k]].va[PA_W-1:WORD_OFS_W]) == b) n++;
+      store_t s;
+      s = st[order[t][k]];
+      if (s.searched && !(s.released && s.release_cycle < now) &&
+          bucket_of(s.va[PA_W-1:WORD_OFS_W]) == b) begin
+        n++;
+      end
     end
     return n;
   endfunction
@@ -543,6 +553,7 @@ module tb_nas_sq;
     amo_sq_cmpl_ready      = 1'b0;
     amo_sq_atomic          = '0;
     amo_sq_performed       = '0;
+    amo_sq_release         = '0;
   endtask
 
   task automatic drive_flush();
@@ -1141,17 +1152,25 @@ module tb_nas_sq;
   endtask
 
   // The atomics unit performs the oldest store of a thread once it is an SC
-  // or AMO whose search has reported, and reports it in its place.
+  // or AMO whose search has reported, reports it in its place, and takes its
+  // count out of the filter in the same cycle. It performs one at a time.
   task automatic drive_atomic();
-    for (int t = 0; t < NAS_THREADS; t++) begin
+    int first;
+    first = $urandom_range(0, NAS_THREADS - 1);
+    for (int k = 0; k < NAS_THREADS; k++) begin
+      int t;
       int i;
-      if (order[t].size() == 0) continue;
+      t = (first + k) % NAS_THREADS;
+      if (order[t].size() == 0 || amo_sq_release != '0) continue;
       i = order[t][0];
       if (st[i].atomic && !st[i].trap && st[i].done && !st[i].performed && alive(i) && pct(30)) begin
         st[i].performed    = 1'b1;
         st[i].reported     = 1'b1;
         st[i].report_cycle = now;
         st[i].l1_written   = 1'b1;
+        st[i].released      = 1'b1;
+        st[i].release_cycle = now;
+        amo_sq_release[i]   = 1'b1;
         cnt_atomic_performed++;
       end
     end
