@@ -694,6 +694,14 @@ off the port.
    cycle, as the drain port allows, and the other thread's store is offered
    in its place.
 
+A store acked in the cycle of a load's L1 request must still forward to the
+load (interface specification, Section 5.1), but its entry is freed at the
+ack. The FP compare therefore also reads an entry drained in the previous
+cycle, and the FP1 compare (``ldp_walk_event``) also one drained two cycles
+before. The allocator takes a drained entry back into its free list one
+cycle after its count, when room would first offer it anyway, so the entry
+is unchanged while it is read.
+
 The ``fill`` scenario of the store queue unit test (``make unit``) has thread
 0 miss on most drains with fills up to 40 cycles late, while thread 1 keeps
 committing stores that hit. Thread 1 drains 1,876 stores while thread 0

@@ -503,6 +503,11 @@ module nas_alloc (
   // ===========================================================================
   // Free lists
   // ===========================================================================
+  // A drained SQ entry is held out of the pick for one cycle, because the
+  // second-store compare of a load may still read it two cycles after its
+  // ack. Room counts it only from the same cycle, so room and pick agree.
+  reg                   sq_drained_q;
+  reg  [SQ_IDX_W-1:0]   sq_drained_idx_q;
   wire [LQ_ENTRIES-1:0] lq_free_next;
   wire [SQ_ENTRIES-1:0] sq_free_next;
 
@@ -524,18 +529,22 @@ module nas_alloc (
       assign sq_free_next[entry] = (sq_free_q[entry] &
           ~(slot_sq_wr[0] & (sq_idx0 == IDX)) &
           ~(slot_sq_wr[1] & (sq_idx1 == IDX))) |
-          (sq_free & (sq_free_idx == IDX)) |
+          (sq_drained_q & (sq_drained_idx_q == IDX)) |
           sq_kill[entry];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lq_free_q <= {LQ_ENTRIES{1'b1}};
-      sq_free_q <= {SQ_ENTRIES{1'b1}};
+      lq_free_q        <= {LQ_ENTRIES{1'b1}};
+      sq_free_q        <= {SQ_ENTRIES{1'b1}};
+      sq_drained_q     <= 1'b0;
+      sq_drained_idx_q <= {SQ_IDX_W{1'b0}};
     end else begin
-      lq_free_q <= lq_free_next;
-      sq_free_q <= sq_free_next;
+      lq_free_q        <= lq_free_next;
+      sq_free_q        <= sq_free_next;
+      sq_drained_q     <= sq_free;
+      sq_drained_idx_q <= sq_free_idx;
     end
   end
 

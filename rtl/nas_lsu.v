@@ -767,6 +767,7 @@ module nas_lsu (
       .ldp_filt_thread_c1    (ldp_filt_thread_c1),
       .ldp_filt_addr_c1      (ldp_filt_addr_c1),
       .ldp_fp_c2             (ldp_fp_c2),
+      .ldp_walk_event        (ldp_walk_event),
       .lq_psearch_done       (lq_psearch_done),
       .lq_psearch_done_thread(lq_psearch_done_thread),
       .lq_psearch_done_tag   (lq_psearch_done_tag),
@@ -936,14 +937,5 @@ module nas_lsu (
       .amo_sq_release        (amo_sq_release),
       .amo_sq_drain_tag      (amo_sq_drain_tag)
   );
-
-  // ===========================================================================
-  // Nets without a load in the design
-  // ===========================================================================
-  // The walk event is an observation point that tests read by hierarchical
-  // reference.
-  wire unused_nets;
-
-  assign unused_nets = ^{ldp_walk_event};
 
 endmodule

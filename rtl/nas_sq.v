@@ -32,6 +32,7 @@ module nas_sq (
     ldp_filt_thread_c1,
     ldp_filt_addr_c1,
     ldp_fp_c2,
+    ldp_walk_event,
     lq_psearch_done,
     lq_psearch_done_thread,
     lq_psearch_done_tag,
@@ -138,6 +139,7 @@ module nas_sq (
   input  wire [LD_PIPES*TID_W-1:0]           ldp_filt_thread_c1;
   input  wire [LD_PIPES*WORD_ADDR_W-1:0]     ldp_filt_addr_c1;
   input  wire [LD_PIPES*SQ_ENTRIES-1:0]      ldp_fp_c2;
+  input  wire [LD_PIPES-1:0]                 ldp_walk_event;
 
   // search reports
   input  wire                                lq_psearch_done;
@@ -496,10 +498,33 @@ module nas_sq (
   // Forwarding read ports
   // ===========================================================================
   // An AND-OR over the one-hot prediction, with no decoder and no compare.
+  //
+  // A store acked in the cycle of a load's L1 request must still forward to
+  // it, but its entry is freed at the ack. The FP compare therefore also
+  // reads an entry freed in the previous cycle, and the FP1 compare one cycle
+  // later also an entry freed two cycles before. The allocator holds a freed
+  // entry out of its pick for one cycle, so such an entry is unchanged.
+  reg  [SQ_ENTRIES-1:0] freed1_q;
+  reg  [SQ_ENTRIES-1:0] freed2_q;
+
+  always @(posedge clk or negedge rst_n) begin : p_freed
+    integer i;
+    if (!rst_n) begin
+      freed1_q <= {SQ_ENTRIES{1'b0}};
+      freed2_q <= {SQ_ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+        freed1_q[i] <= sq_free & (sq_free_idx == i[SQ_IDX_W-1:0]);
+      end
+      freed2_q <= freed1_q;
+    end
+  end
+
   genvar pipe;
   generate
     for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_fp
       wire [SQ_ENTRIES-1:0] fp = ldp_fp_c2[pipe*SQ_ENTRIES+:SQ_ENTRIES];
+      wire [SQ_ENTRIES-1:0] freed = freed1_q | ({SQ_ENTRIES{ldp_walk_event[pipe]}} & freed2_q);
       reg  [TID_W-1:0]       rd_thread;
       reg  [TAG_W-1:0]       rd_tag;
       reg  [WORD_ADDR_W-1:0] rd_addr;
@@ -522,14 +547,15 @@ module nas_sq (
         end
       end
 
-      assign sq_fp_valid_c2[pipe]                          = |(fp & entry_valid);
+      assign sq_fp_valid_c2[pipe]                          = |(fp & (entry_valid | freed));
       assign sq_fp_thread_c2[pipe*TID_W+:TID_W]            = rd_thread;
       assign sq_fp_tag_c2[pipe*TAG_W+:TAG_W]               = rd_tag;
       assign sq_fp_addr_c2[pipe*WORD_ADDR_W+:WORD_ADDR_W]  = rd_addr;
       assign sq_fp_mask_c2[pipe*MASK_W+:MASK_W]            = rd_mask;
       assign sq_fp_data_c2[pipe*DATA_W+:DATA_W]            = rd_data;
-      assign sq_fp_completed_c2[pipe]                      = |(fp & sq_completed);
-      assign sq_fp_searched_c2[pipe]                       = |(fp & entry_valid & entry_searched);
+      assign sq_fp_completed_c2[pipe]                      = |(fp & (sq_completed | freed));
+      assign sq_fp_searched_c2[pipe]                       =
+          |(fp & ((entry_valid & entry_searched) | freed));
     end
   endgenerate
 

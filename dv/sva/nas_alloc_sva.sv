@@ -142,7 +142,19 @@ module nas_alloc_sva (
   // ===========================================================================
   // Every live ring position of both threads is mapped back to its entry.
   // The union must equal the allocated set, and the number of live positions
-  // must equal its size, so no entry is leaked, duplicated or shared.
+  // must equal its size, so no entry is leaked, duplicated or shared. An SQ
+  // entry drained in the previous cycle is held out of the free list for one
+  // more cycle, so it counts as allocated and unmapped.
+  logic [SQ_ENTRIES-1:0] sq_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_held_q <= '0;
+    end else begin
+      sq_held_q <= sq_free ? (SQ_ENTRIES'(1) << sq_free_idx) : '0;
+    end
+  end
+
   logic [LQ_ENTRIES-1:0] lq_mapped;
   logic [SQ_ENTRIES-1:0] sq_mapped;
   logic [LQ_ENTRIES-1:0] lq_mapped_flushed;
@@ -185,7 +197,7 @@ module nas_alloc_sva (
     lq_live          = 0;
     sq_live          = 0;
     lq_used          = $countones(~lq_free_q);
-    sq_used          = $countones(~sq_free_q);
+    sq_used          = $countones(~sq_free_q & ~sq_held_q);
     head_entry_error = 1'b0;
     lq_suffix_error  = 1'b0;
     sq_suffix_error  = 1'b0;
@@ -268,7 +280,8 @@ module nas_alloc_sva (
       lq_mapped == ~lq_free_q && lq_live == lq_used &&
       lq_used == 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]));
   a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      sq_mapped == ~sq_free_q && sq_live == sq_used &&
+      (sq_mapped | sq_held_q) == ~sq_free_q && (sq_mapped & sq_held_q) == '0 &&
+      sq_live == sq_used &&
       sq_used == 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]));
   a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
   a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);

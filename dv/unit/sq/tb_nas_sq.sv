@@ -59,6 +59,7 @@ module tb_nas_sq;
   logic [LD_PIPES*TID_W-1:0]           ldp_filt_thread_c1;
   logic [LD_PIPES*WORD_ADDR_W-1:0]     ldp_filt_addr_c1;
   logic [LD_PIPES*SQ_ENTRIES-1:0]      ldp_fp_c2;
+  logic [LD_PIPES-1:0]                 ldp_walk_event;
   logic                                lq_psearch_done;
   logic [TID_W-1:0]                    lq_psearch_done_thread;
   logic [TAG_W-1:0]                    lq_psearch_done_tag;
@@ -150,6 +151,7 @@ module tb_nas_sq;
       .ldp_filt_thread_c1    (ldp_filt_thread_c1),
       .ldp_filt_addr_c1      (ldp_filt_addr_c1),
       .ldp_fp_c2             (ldp_fp_c2),
+      .ldp_walk_event        (ldp_walk_event),
       .lq_psearch_done       (lq_psearch_done),
       .lq_psearch_done_thread(lq_psearch_done_thread),
       .lq_psearch_done_tag   (lq_psearch_done_tag),
@@ -359,6 +361,14 @@ module tb_nas_sq;
   int               filt_expected [LD_PIPES];
   bit               flush_last;
 
+  // A drained entry stays readable by the FP compare in the next cycle and
+  // by an FP1 compare one cycle later, and returns to the free list only
+  // when the allocator would pick it again
+  store_t           freed_rec     [SQ_ENTRIES];
+  longint           freed_at      [SQ_ENTRIES];
+  int               held_idx      [$];
+  longint           held_at       [$];
+
   // driven this cycle, checked at the falling edge
   int               fp_idx        [LD_PIPES];
   bit               commit_now;
@@ -373,6 +383,7 @@ module tb_nas_sq;
   int      cnt_alloc, cnt_addr_first, cnt_data_first, cnt_trap, cnt_fault, cnt_cmpl;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
+  int      cnt_fp_freed;
   int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset, cnt_stale_realloc;
   int      cnt_atomic, cnt_atomic_performed, cnt_atomic_free, cnt_atomic_trap;
   int      cnt_window_cmpl, cnt_window_commit, cnt_other_drain, max_other_latency;
@@ -541,6 +552,7 @@ module tb_nas_sq;
     ldp_filt_thread_c1     = '0;
     ldp_filt_addr_c1       = '0;
     ldp_fp_c2              = '0;
+    ldp_walk_event         = '0;
     lq_psearch_done        = 1'b0;
     lq_psearch_done_thread = '0;
     lq_psearch_done_tag    = '0;
@@ -841,6 +853,7 @@ module tb_nas_sq;
         i = $urandom_range(0, SQ_ENTRIES - 1);
         fp_idx[p] = i;
         ldp_fp_c2[p*SQ_ENTRIES+i] = 1'b1;
+        ldp_walk_event[p] = pct(30);
       end
       if (pct(60)) begin
         int t;
@@ -859,8 +872,10 @@ module tb_nas_sq;
   // ===========================================================================
   task automatic check_fp();
     for (int p = 0; p < LD_PIPES; p++) begin
-      int i;
-      bit exp_completed;
+      int     i;
+      bit     exp_completed;
+      bit     shadow;
+      store_t e;
       i = fp_idx[p];
       if (i < 0) begin
         if (sq_fp_valid_c2[p] || sq_fp_completed_c2[p] || sq_fp_searched_c2[p] ||
@@ -870,46 +885,50 @@ module tb_nas_sq;
         continue;
       end
       cnt_fp++;
-      if (sq_fp_valid_c2[p] != st[i].valid) begin
+      shadow = (freed_at[i] == now - 1) || (ldp_walk_event[p] && freed_at[i] == now - 2);
+      e      = shadow ? freed_rec[i] : st[i];
+      if (shadow) cnt_fp_freed++;
+      if (sq_fp_valid_c2[p] != (e.valid || shadow)) begin
         fail($sformatf("pipe %0d entry %0d valid %0b, expected %0b", p, i, sq_fp_valid_c2[p],
-                       st[i].valid));
+                       e.valid || shadow));
         continue;
       end
-      if (!st[i].valid) continue;
-      if (sq_fp_thread_c2[p*TID_W+:TID_W] != st[i].thread ||
-          sq_fp_tag_c2[p*TAG_W+:TAG_W] != st[i].tag) begin
+      if (!e.valid && !shadow) continue;
+      if (sq_fp_thread_c2[p*TID_W+:TID_W] != e.thread ||
+          sq_fp_tag_c2[p*TAG_W+:TAG_W] != e.tag) begin
         fail($sformatf("pipe %0d entry %0d thread or tag", p, i));
       end
-      // an SC or AMO completes when it is performed
-      exp_completed = (st[i].addr_vis <= now) && (st[i].trap || st[i].data_vis <= now) &&
-                      (!st[i].atomic || st[i].trap || st[i].performed);
+      // an SC or AMO completes when it is performed, and a drained entry has
+      exp_completed = shadow ||
+                      ((e.addr_vis <= now) && (e.trap || e.data_vis <= now) &&
+                       (!e.atomic || e.trap || e.performed));
       if (sq_fp_completed_c2[p] != exp_completed) begin
         fail($sformatf("pipe %0d entry %0d completed %0b, expected %0b", p, i,
                        sq_fp_completed_c2[p], exp_completed));
       end
-      if (st[i].searched && !sq_fp_searched_c2[p]) begin
+      if ((e.searched || shadow) && !sq_fp_searched_c2[p]) begin
         fail($sformatf("pipe %0d entry %0d searched flag low after its search", p, i));
       end
-      if (sq_fp_searched_c2[p] && !((st[i].addr_vis <= now) && (st[i].data_vis <= now))) begin
+      if (sq_fp_searched_c2[p] && !((e.addr_vis <= now) && (e.data_vis <= now))) begin
         fail($sformatf("pipe %0d entry %0d searched before completion", p, i));
       end
-      if (st[i].addr_vis <= now) begin
+      if (e.addr_vis <= now) begin
         bit [MASK_W-1:0] m;
-        m = st[i].trap ? '0 : mask_of(st[i].size, st[i].va[WORD_OFS_W-1:0]);
+        m = e.trap ? '0 : mask_of(e.size, e.va[WORD_OFS_W-1:0]);
         if (sq_fp_mask_c2[p*MASK_W+:MASK_W] != m) begin
           fail($sformatf("pipe %0d entry %0d mask %h, expected %h", p, i,
                          sq_fp_mask_c2[p*MASK_W+:MASK_W], m));
         end
-        if (!st[i].trap && sq_fp_addr_c2[p*WORD_ADDR_W+:WORD_ADDR_W] != st[i].va[PA_W-1:WORD_OFS_W]) begin
+        if (!e.trap && sq_fp_addr_c2[p*WORD_ADDR_W+:WORD_ADDR_W] != e.va[PA_W-1:WORD_OFS_W]) begin
           fail($sformatf("pipe %0d entry %0d address", p, i));
         end
-        if (!st[i].trap && st[i].data_vis <= now) begin
+        if (!e.trap && e.data_vis <= now) begin
           bit [DATA_W-1:0] lane_mask;
           lane_mask = expand(m);
           cnt_fp_data++;
-          if ((sq_fp_data_c2[p*DATA_W+:DATA_W] & lane_mask) != (lanes_of(st[i].size, st[i].value) & lane_mask)) begin
+          if ((sq_fp_data_c2[p*DATA_W+:DATA_W] & lane_mask) != (lanes_of(e.size, e.value) & lane_mask)) begin
             fail($sformatf("pipe %0d entry %0d data %h, expected %h under mask %h", p, i,
-                           sq_fp_data_c2[p*DATA_W+:DATA_W], lanes_of(st[i].size, st[i].value), m));
+                           sq_fp_data_c2[p*DATA_W+:DATA_W], lanes_of(e.size, e.value), m));
           end
         end
       end else if (sq_fp_mask_c2[p*MASK_W+:MASK_W] != 0) begin
@@ -1128,8 +1147,7 @@ module tb_nas_sq;
             max_other_latency = int'(now - st[resp_cur.idx].commit_cycle);
           end
         end
-        st[resp_cur.idx].valid = 1'b0;
-        free_list.push_back(resp_cur.idx);
+        drained(resp_cur.idx);
         cnt_free++;
       end
     end else if (sq_free) begin
@@ -1143,8 +1161,7 @@ module tb_nas_sq;
         fail("free without a response");
       end else begin
         void'(order[t].pop_front());
-        st[i].valid = 1'b0;
-        free_list.push_back(i);
+        drained(i);
         cnt_free++;
         cnt_atomic_free++;
       end
@@ -1180,7 +1197,21 @@ module tb_nas_sq;
     end
   endtask
 
+  task automatic drained(input int i);
+    freed_rec[i] = st[i];
+    freed_at[i]  = now;
+    st[i].valid  = 1'b0;
+    held_idx.push_back(i);
+    held_at.push_back(now);
+  endtask
+
   task automatic apply_cycle_updates();
+    // drained entries the allocator may pick again from the next cycle
+    while (held_at.size() > 0 && held_at[0] + 1 <= now) begin
+      free_list.push_back(held_idx.pop_front());
+      void'(held_at.pop_front());
+    end
+
     // commit
     if (commit_now) begin
       st[commit_idx].committed    = 1'b1;
@@ -1408,6 +1439,8 @@ module tb_nas_sq;
 
   task automatic reset_model();
     free_list.delete();
+    held_idx.delete();
+    held_at.delete();
     stale_list.delete();
     rsearch_exp.delete();
     done_queue.delete();
@@ -1416,7 +1449,8 @@ module tb_nas_sq;
     last_done_cycle = now;
     next_mshr = '0;
     for (int i = 0; i < SQ_ENTRIES; i++) begin
-      st[i] = '{default: 0};
+      st[i]       = '{default: 0};
+      freed_at[i] = -100;
       free_list.push_back(i);
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
@@ -1586,6 +1620,7 @@ module tb_nas_sq;
         require("flushes", cnt_flush);
       end
       "drain": begin
+        require("forwarding reads of a drained entry", cnt_fp_freed);
         require("misses", cnt_miss);
         require("retries", cnt_retry);
         require("ignored retries", cnt_stale);
@@ -1625,8 +1660,8 @@ module tb_nas_sq;
              cnt_rsearch, cnt_psearch, cnt_flush, cnt_kill, cnt_kill_searched);
     $display("  drains missed %0d (fill same cycle %0d), retried %0d, ignored %0d, stale operands %0d (reallocation cycle %0d)",
              cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent, cnt_stale_realloc);
-    $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d), flushes of one thread in consecutive cycles %0d",
-             cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero, cnt_flush_again);
+    $display("  forwarding reads %0d (with data %0d, of drained entries %0d), filter reads %0d (non-zero %0d), flushes of one thread in consecutive cycles %0d",
+             cnt_fp, cnt_fp_data, cnt_fp_freed, cnt_filt, cnt_filt_nonzero, cnt_flush_again);
     $display("  SC or AMO entries %0d (trapped %0d), performed %0d, freed without a drain %0d",
              cnt_atomic, cnt_atomic_trap, cnt_atomic_performed, cnt_atomic_free);
     if (errors != 0) begin
