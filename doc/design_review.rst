@@ -42,10 +42,13 @@ R3    The older of two same-address loads is      Data          A load is issued
                                                                                                       ``rand_coherence``. FENCE is not built, so
                                                                                                       the FENCE R,R litmus test does not exist
                                                                                                       yet.
-R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         No test yet (atomics not built).
-      is cleared before the ack, and the SC       corruption    reservation is valid and succeeds
-      reports failure although memory changed.                  exactly when acked. Later clears do
-                                                                not affect it.
+R4    An SC drain is accepted, the reservation    Data          The SC is sent only while the         ``lrsc_counter``: the other thread's
+      is cleared before the ack, and the SC       corruption    reservation is valid and succeeds     drain and invalidations placed in each
+      reports failure although memory changed.                  exactly when acked. Later clears do   cycle from the SC's acceptance to its
+                                                                not affect it.                        ack, outcome and final counter checked.
+                                                                                                      Passes in the simulator, stops on the
+                                                                                                      reservation checker in Verilator (a
+                                                                                                      known issue).
 R5    After an epoch bump, training of the other  Thread        Training an entry whose valid flop    ``train_after_epoch`` (a pair of load PCs
       thread reads the stale SRAM word and        isolation     is clear or whose thread tag differs  of the two threads at one index, found
       merges its bits.                                          starts from a zero vector.            through ``CNT_TRAIN_DROP``; after the
@@ -73,28 +76,34 @@ R10   LQ search comparators and one-hot FP        Area          None. The one-ho
 
 The second review covered the atomics and the reservation. Its cases hold for
 the plan, and the rules that fix them are stated in the interface
-specification (Section 9) for the atomics work.
+specification (Section 7) for the atomics work.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-S1    An SC refused by the L1 and then failed     Hang          SC drains are marked on the port and  Not built yet. Test plan: SC refused in
-      leaves the L1 refusing every later drain                  exempt from the refuse-until-resent   the cycle of an invalidation, later
-      of its thread, which then hangs.                          rule. A failed SC releases its        stores of the thread must drain.
-                                                                filter count.
-S2    Loads younger than LR.aq bind before it,    Ordering      Younger loads stay not-ready until    Not built yet. Test plan: LR.aq lock
-      so a lock does not protect its data.                      an older LR with aq is bound and an   handoff with the second core.
-                                                                older SC with aq has finished.
-S3    An AMO or SC flushed after its write is     Data          The ROB promises not to flush an      Not built yet. Test plan: the ROB model
-      applied twice after re-execution.           corruption    AMO or SC at its head until it        asserts the promise, and an AMO
-                                                                commits, except for its own trap.     increment counts exactly.
-S4    A reservation misses the other thread's     Data          The reservation is set at the LR's    Not built yet. Test plan: other-thread
-      store during the drain response window.     corruption    L1 request and cleared when the       drain placed in each cycle around the
-                                                                other thread's drain is accepted.     LR's request and the SC's acceptance.
-                                                                A clear beats a set.
-S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   Not built yet. Test plan: LR, SC, load
-      fails, returning a value never written.     corruption    that reads one through its FP waits   of the same word with an intervening
-                                                                until the SC has drained or failed.   write by the second core.
+S1    An SC refused by the L1 and then failed     Hang          SC drains are marked on the port and  ``lrsc_counter``: SC answered with a
+      leaves the L1 refusing every later drain                  exempt from the refuse-until-resent   retry and cleared before the resend,
+      of its thread, which then hangs.                          rule. A failed SC releases its        and with a miss in the cycle of an
+                                                                filter count.                         invalidation; the thread's later store
+                                                                                                      drains. Passes in the simulator, a
+                                                                                                      known issue in Verilator.
+S2    Loads younger than LR.aq bind before it,    Ordering      Younger loads stay not-ready until    ``atomic_order``: every L1 request of
+      so a lock does not protect its data.                      an older LR with aq is bound and an   the younger loads after an LR with aq
+                                                                older SC with aq has finished.        that misses and after an SC with aq.
+S3    An AMO or SC flushed after its write is     Data          The ROB promises not to flush an      ``amo_flush``: the ROB model keeps the
+      applied twice after re-execution.           corruption    AMO or SC at its head until it        promise under flushes in each cycle
+                                                                commits, except for its own trap.     around the AMO and SC, and each AMO
+                                                                                                      adds exactly one.
+S4    A reservation misses the other thread's     Data          The reservation is set at the LR's    ``lrsc_counter``: the other thread's
+      store during the drain response window.     corruption    L1 request and cleared when the       drain accepted from three cycles before
+                                                                other thread's drain is accepted.     to three after the LR's request, and
+                                                                A clear beats a set.                  after the SC's acceptance. Passes in
+                                                                                                      the simulator, a known issue in
+                                                                                                      Verilator.
+S5    A load forwards from an SC that later       Data          No load forwards from an SC. A load   ``sc_forward``: LR, SC and a load of one
+      fails, returning a value never written.     corruption    that reads one through its FP waits   word, the SC failing after a write of
+                                                                until the SC has drained or failed.   the second core; the load waits for
+                                                                                                      the SC once trained.
 ====  ==========================================  ============  ====================================  ==========================================
 
 4. Change review
@@ -135,6 +144,13 @@ W4    The ordering-flush request is raised only   Data          The request is r
       with the flagged load. With the index held                dropped.
       by the other thread no write happens and
       no request is raised.
+W5    An AMO at the ROB head whose locked load    Data          The ROB never flushes a started AMO   ``amo_flush``: flushes of the thread in
+      has issued is flushed by an interrupt. The  corruption,   or SC except for its own trap,        each cycle around the locked load and
+      flush frees its SQ entry and filter count,  thread        raised before any L1 access. Only     the unlocking drain, and around an SC's
+      then its unlocking drain's ack frees the    isolation     the drain response releases the SQ    drain, while the other thread takes the
+      entry again, now another store's, and a                   entry and filter count of an AMO or   freed entries; no entry given while
+      later load passes the filter with a stale                 SC.                                   held, and the end probe fills each
+      line.                                                                                           thread's share.
 W6    The search window advances on commit, so a  Throughput    The window covers the loop from a     ``store_stream`` (completed and
       window as deep as the search-to-report                    store's search through its report     committed stores per cycle of each
       latency (8 stores) lets one thread                        and commit back to the window (about  thread, fails below 0.9).

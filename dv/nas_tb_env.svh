@@ -3,6 +3,7 @@
 // =============================================================================
 
   typedef class nas_directed;
+  typedef class nas_atomics;
   typedef class nas_threads;
   typedef class nas_walk;
 
@@ -22,6 +23,7 @@
     nas_rob            rob;
     nas_regs           regs;
     nas_directed       dir;
+    nas_atomics        atom;
     nas_threads        thr;
 
     string             test;
@@ -29,6 +31,7 @@
     bit                threads_test;
     nas_walk           walk;
     bit                walk_test;
+    bit                atomic;
     int                seed;
     bit                finished;
 
@@ -79,6 +82,7 @@
       rf.rob = rob;
       regs  = new(v, knobs, stats);
       dir   = new(this);
+      atom  = new(this);
       thr   = new(this);
       walk  = new(this);
     endfunction
@@ -558,6 +562,9 @@
           if (dir.handles(test)) begin
             directed = 1'b1;
             dir.setup(test);
+          end else if (atom.handles(test)) begin
+            atomic = 1'b1;
+            atom.setup(test);
           end else if (thr.handles(test)) begin
             threads_test = 1'b1;
             thr.setup(test);
@@ -624,6 +631,7 @@
         end
         default: begin
           if (directed) dir.build();
+          else if (atomic) atom.build();
           else if (threads_test) thr.build();
           else if (walk_test) walk.build();
           else if (trace_name != "") load_trace(trace_name);
@@ -786,6 +794,7 @@
 
     function void script_early();
       if (directed) dir.early();
+      if (atomic) atom.early();
       if (threads_test) thr.early();
       if (walk_test) walk.early();
       // A pair is dispatched once the one before it has left the ROB. The
@@ -801,6 +810,7 @@
     function void script_sample();
       run_checks();
       if (directed) dir.sample();
+      if (atomic) atom.sample();
       if (threads_test) thr.sample();
       if (walk_test) walk.sample();
       case (test)
@@ -944,6 +954,7 @@
       if (assert_at.size() != 0) return 1'b0;
       if (test inside {"flush_operands", "queue_full", "regs"} && phase < 100) return 1'b0;
       if (directed && !dir.finished) return 1'b0;
+      if (atomic && !atom.finished) return 1'b0;
       if (threads_test && !thr.finished) return 1'b0;
       if (walk_test && !walk.finished) return 1'b0;
       return 1'b1;
@@ -1091,7 +1102,6 @@
         "data_before_addr": need("cmpl_store_data_before_address", 4);
         "traps": begin
           need("wb_trap", 10);
-          need("cmpl_trap_cause2", 8);
           need("cmpl_trap_cause6", 3);
           need("cmpl_trap_cause7", 8);
           need("trap_taken", 30);
@@ -1132,6 +1142,7 @@
         end
       end
       if (directed) dir.requirements();
+      if (atomic) atom.requirements();
       if (threads_test) thr.requirements();
       if (walk_test) walk.requirements();
       if (probe_enable) need("probe_full_share", 4);

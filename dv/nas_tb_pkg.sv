@@ -11,6 +11,7 @@ package nas_tb_pkg;
   `include "nas_tb_regs.svh"
   `include "nas_tb_env.svh"
   `include "nas_tb_directed.svh"
+  `include "nas_tb_atomics.svh"
   `include "nas_tb_threads.svh"
   `include "nas_tb_walk.svh"
 

@@ -32,6 +32,7 @@ module nas_sq (
     ldp_filt_thread_c1,
     ldp_filt_addr_c1,
     ldp_fp_c2,
+    ldp_walk_event,
     lq_psearch_done,
     lq_psearch_done_thread,
     lq_psearch_done_tag,
@@ -42,12 +43,20 @@ module nas_sq (
     l1fill_valid,
     l1fill_mshr,
     amo_sq_cmpl_ready,
+    amo_sq_atomic,
+    amo_sq_performed,
+    amo_sq_release,
     sq_valid,
     sq_thread,
     sq_tag,
     sq_completed,
     sq_rob_tag,
     sq_flush_kill,
+    sq_committed,
+    sq_done,
+    sq_word_addr,
+    sq_data,
+    sq_mask,
     sq_fp_valid_c2,
     sq_fp_thread_c2,
     sq_fp_tag_c2,
@@ -130,6 +139,7 @@ module nas_sq (
   input  wire [LD_PIPES*TID_W-1:0]           ldp_filt_thread_c1;
   input  wire [LD_PIPES*WORD_ADDR_W-1:0]     ldp_filt_addr_c1;
   input  wire [LD_PIPES*SQ_ENTRIES-1:0]      ldp_fp_c2;
+  input  wire [LD_PIPES-1:0]                 ldp_walk_event;
 
   // search reports
   input  wire                                lq_psearch_done;
@@ -145,6 +155,12 @@ module nas_sq (
   input  wire [MSHR_W-1:0]                   l1fill_mshr;
   input  wire                                amo_sq_cmpl_ready;
 
+  // SC and AMO entries, those the atomics unit has performed, and the one
+  // whose filter count ends
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_atomic;
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_performed;
+  input  wire [SQ_ENTRIES-1:0]               amo_sq_release;
+
   // per-entry state
   output wire [SQ_ENTRIES-1:0]               sq_valid;
   output wire [SQ_ENTRIES*TID_W-1:0]         sq_thread;
@@ -152,6 +168,11 @@ module nas_sq (
   output wire [SQ_ENTRIES-1:0]               sq_completed;
   output wire [SQ_ENTRIES*ROB_TAG_W-1:0]     sq_rob_tag;
   output wire [SQ_ENTRIES-1:0]               sq_flush_kill;
+  output wire [SQ_ENTRIES-1:0]               sq_committed;
+  output wire [SQ_ENTRIES-1:0]               sq_done;
+  output wire [SQ_ENTRIES*WORD_ADDR_W-1:0]   sq_word_addr;
+  output wire [SQ_ENTRIES*DATA_W-1:0]        sq_data;
+  output wire [SQ_ENTRIES*MASK_W-1:0]        sq_mask;
 
   // forwarding reads
   output wire [LD_PIPES-1:0]                 sq_fp_valid_c2;
@@ -456,7 +477,14 @@ module nas_sq (
   assign sq_thread    = entry_thread;
   assign sq_tag       = entry_tag;
   assign sq_rob_tag   = entry_rob_tag;
-  assign sq_completed = entry_valid & (entry_trap | entry_resolved);
+  // An SC or AMO completes when the atomics unit has performed it, so loads
+  // that predict it wait in the matrix until its write is in the L1.
+  assign sq_completed = entry_valid & (entry_trap | (entry_resolved & (~amo_sq_atomic | amo_sq_performed)));
+  assign sq_committed = entry_committed;
+  assign sq_done      = entry_done;
+  assign sq_word_addr = entry_addr;
+  assign sq_data      = entry_data;
+  assign sq_mask      = entry_mask;
 
   // ===========================================================================
   // Dispatch hold
@@ -470,10 +498,33 @@ module nas_sq (
   // Forwarding read ports
   // ===========================================================================
   // An AND-OR over the one-hot prediction, with no decoder and no compare.
+  //
+  // A store acked in the cycle of a load's L1 request must still forward to
+  // it, but its entry is freed at the ack. The FP compare therefore also
+  // reads an entry freed in the previous cycle, and the FP1 compare one cycle
+  // later also an entry freed two cycles before. The allocator holds a freed
+  // entry out of its pick for one cycle, so such an entry is unchanged.
+  reg  [SQ_ENTRIES-1:0] freed1_q;
+  reg  [SQ_ENTRIES-1:0] freed2_q;
+
+  always @(posedge clk or negedge rst_n) begin : p_freed
+    integer i;
+    if (!rst_n) begin
+      freed1_q <= {SQ_ENTRIES{1'b0}};
+      freed2_q <= {SQ_ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+        freed1_q[i] <= sq_free & (sq_free_idx == i[SQ_IDX_W-1:0]);
+      end
+      freed2_q <= freed1_q;
+    end
+  end
+
   genvar pipe;
   generate
     for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_fp
       wire [SQ_ENTRIES-1:0] fp = ldp_fp_c2[pipe*SQ_ENTRIES+:SQ_ENTRIES];
+      wire [SQ_ENTRIES-1:0] freed = freed1_q | ({SQ_ENTRIES{ldp_walk_event[pipe]}} & freed2_q);
       reg  [TID_W-1:0]       rd_thread;
       reg  [TAG_W-1:0]       rd_tag;
       reg  [WORD_ADDR_W-1:0] rd_addr;
@@ -496,14 +547,15 @@ module nas_sq (
         end
       end
 
-      assign sq_fp_valid_c2[pipe]                          = |(fp & entry_valid);
+      assign sq_fp_valid_c2[pipe]                          = |(fp & (entry_valid | freed));
       assign sq_fp_thread_c2[pipe*TID_W+:TID_W]            = rd_thread;
       assign sq_fp_tag_c2[pipe*TAG_W+:TAG_W]               = rd_tag;
       assign sq_fp_addr_c2[pipe*WORD_ADDR_W+:WORD_ADDR_W]  = rd_addr;
       assign sq_fp_mask_c2[pipe*MASK_W+:MASK_W]            = rd_mask;
       assign sq_fp_data_c2[pipe*DATA_W+:DATA_W]            = rd_data;
-      assign sq_fp_completed_c2[pipe]                      = |(fp & sq_completed);
-      assign sq_fp_searched_c2[pipe]                       = |(fp & entry_valid & entry_searched);
+      assign sq_fp_completed_c2[pipe]                      = |(fp & (sq_completed | freed));
+      assign sq_fp_searched_c2[pipe]                       =
+          |(fp & ((entry_valid & entry_searched) | freed));
     end
   endgenerate
 
@@ -531,6 +583,8 @@ module nas_sq (
   wire [TID_W-1:0]                      filt_dec_thread;
   wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   wire [FILTER_IDX_W-1:0]               free_bucket;
+  wire                                  free_store;
+  wire                                  drain_skip;
 
   nas_sq_search u_search (
       .clk                   (clk),
@@ -580,6 +634,7 @@ module nas_sq (
       .entry_cause           (entry_cause),
       .entry_done            (entry_done),
       .entry_reported        (entry_reported),
+      .entry_atomic          (amo_sq_atomic),
       .done_set              (done_set),
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
@@ -604,6 +659,8 @@ module nas_sq (
       .entry_data        (entry_data),
       .entry_mask        (entry_mask),
       .entry_bucket      (entry_bucket),
+      .entry_atomic      (amo_sq_atomic),
+      .entry_performed   (amo_sq_performed),
       .amo_dr_ready      (amo_dr_ready),
       .amo_dr_resp_valid (amo_dr_resp_valid),
       .amo_dr_resp_status(amo_dr_resp_status),
@@ -619,8 +676,29 @@ module nas_sq (
       .sq_free           (sq_free),
       .sq_free_thread    (sq_free_thread),
       .sq_free_idx       (sq_free_idx),
-      .free_bucket       (free_bucket)
+      .free_bucket       (free_bucket),
+      .free_store        (free_store),
+      .drain_skip        (drain_skip)
   );
+
+  // filter count of an SC or AMO, named one-hot by the atomics unit
+  reg                                   release_valid;
+  reg  [TID_W-1:0]                      release_thread;
+  reg  [FILTER_IDX_W-1:0]               release_bucket;
+
+  always @(*) begin : p_release
+    integer entry;
+    release_valid  = 1'b0;
+    release_thread = {TID_W{1'b0}};
+    release_bucket = {FILTER_IDX_W{1'b0}};
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      release_valid  = release_valid | amo_sq_release[entry];
+      release_thread = release_thread |
+          ({TID_W{amo_sq_release[entry]}} & entry_thread[entry*TID_W+:TID_W]);
+      release_bucket = release_bucket | ({FILTER_IDX_W{amo_sq_release[entry]}} &
+          entry_bucket[entry*FILTER_IDX_W+:FILTER_IDX_W]);
+    end
+  end
 
   nas_sq_filter u_filter (
       .clk                  (clk),
@@ -628,9 +706,12 @@ module nas_sq (
       .filt_inc_valid       (filt_inc_valid),
       .filt_inc_thread      (filt_inc_thread),
       .filt_inc_bucket      (filt_inc_bucket),
-      .filt_ack_valid       (sq_free),
+      .filt_ack_valid       (free_store),
       .filt_ack_thread      (sq_free_thread),
       .filt_ack_bucket      (free_bucket),
+      .filt_rel_valid       (release_valid),
+      .filt_rel_thread      (release_thread),
+      .filt_rel_bucket      (release_bucket),
       .filt_dec_valid       (filt_dec_valid),
       .filt_dec_thread      (filt_dec_thread),
       .filt_dec_count       (filt_dec_count),

@@ -142,7 +142,19 @@ module nas_alloc_sva (
   // ===========================================================================
   // Every live ring position of both threads is mapped back to its entry.
   // The union must equal the allocated set, and the number of live positions
-  // must equal its size, so no entry is leaked, duplicated or shared.
+  // must equal its size, so no entry is leaked, duplicated or shared. An SQ
+  // entry drained in the previous cycle is held out of the free list for one
+  // more cycle, so it counts as allocated and unmapped.
+  logic [SQ_ENTRIES-1:0] sq_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_held_q <= '0;
+    end else begin
+      sq_held_q <= sq_free ? (SQ_ENTRIES'(1) << sq_free_idx) : '0;
+    end
+  end
+
   logic [LQ_ENTRIES-1:0] lq_mapped;
   logic [SQ_ENTRIES-1:0] sq_mapped;
   logic [LQ_ENTRIES-1:0] lq_mapped_flushed;
@@ -185,7 +197,7 @@ module nas_alloc_sva (
     lq_live          = 0;
     sq_live          = 0;
     lq_used          = $countones(~lq_free_q);
-    sq_used          = $countones(~sq_free_q);
+    sq_used          = $countones(~sq_free_q & ~sq_held_q);
     head_entry_error = 1'b0;
     lq_suffix_error  = 1'b0;
     sq_suffix_error  = 1'b0;
@@ -268,7 +280,8 @@ module nas_alloc_sva (
       lq_mapped == ~lq_free_q && lq_live == lq_used &&
       lq_used == 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]));
   a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
-      sq_mapped == ~sq_free_q && sq_live == sq_used &&
+      (sq_mapped | sq_held_q) == ~sq_free_q && (sq_mapped & sq_held_q) == '0 &&
+      sq_live == sq_used &&
       sq_used == 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]));
   a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
   a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);
@@ -320,18 +333,24 @@ module nas_alloc_sva (
     return (floor > 2) ? 2 : floor;
   endfunction
 
-  function automatic int unsigned presented(input int thread, input logic [KIND_W-1:0] kind);
+  // Ops of a thread presented for one queue: an LR counts as a load, an SC
+  // or AMO as a store
+  function automatic int unsigned presented(input int thread, input bit store_queue);
     int unsigned count;
     logic [DISP_SLOTS-1:0]        valid;
     logic [DISP_SLOTS*TID_W-1:0]  threads;
     logic [DISP_SLOTS*KIND_W-1:0] kinds;
+    logic [KIND_W-1:0]            kind;
+    bit                           takes;
     valid   = $sampled(disp_valid);
     threads = $sampled(disp_thread);
     kinds   = $sampled(disp_kind);
     count   = 0;
     for (int s = 0; s < DISP_SLOTS; s++) begin
-      if (valid[s] && int'(threads[s*TID_W+:TID_W]) == thread &&
-          kinds[s*KIND_W+:KIND_W] == kind) begin
+      kind  = kinds[s*KIND_W+:KIND_W];
+      takes = store_queue ? (kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO) :
+                            (kind == KIND_LOAD || kind == KIND_LR);
+      if (valid[s] && int'(threads[s*TID_W+:TID_W]) == thread && takes) begin
         count++;
       end
     end
@@ -449,9 +468,9 @@ module nas_alloc_sva (
 
       // Dispatch presents no more loads or stores of a thread than its room
       m_lq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
-          presented(thread, KIND_LOAD) <= room_of(disp_lq_room, thread));
+          presented(thread, 1'b0) <= room_of(disp_lq_room, thread));
       m_sq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
-          presented(thread, KIND_STORE) <= room_of(disp_sq_room, thread));
+          presented(thread, 1'b1) <= room_of(disp_sq_room, thread));
       a_ready_after_flush: assert property (@(posedge clk) disable iff (!rst_n)
           flush_valid && flush_thread == thread |=> !ready_q[thread]);
       a_no_alloc_in_f1: assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,9 @@ module nas_sq_sva (
     l1fill_valid,
     l1fill_mshr,
     amo_sq_cmpl_ready,
+    amo_sq_atomic,
+    amo_sq_performed,
+    amo_sq_release,
     sq_valid,
     sq_thread,
     sq_tag,
@@ -85,7 +88,8 @@ module nas_sq_sva (
     addr_trap_a2,
     addr_cause_a2,
     data_wr_s2,
-    data_wr_idx_s2
+    data_wr_idx_s2,
+    drain_skip
 );
 
 `include "nas_params.vh"
@@ -126,6 +130,9 @@ module nas_sq_sva (
   input logic                                  l1fill_valid;
   input logic [MSHR_W-1:0]                     l1fill_mshr;
   input logic                                  amo_sq_cmpl_ready;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_performed;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_release;
   input logic [SQ_ENTRIES-1:0]                 sq_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           sq_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]           sq_tag;
@@ -179,6 +186,7 @@ module nas_sq_sva (
   input logic [CAUSE_W-1:0]                    addr_cause_a2;
   input logic                                  data_wr_s2;
   input logic [SQ_IDX_W-1:0]                   data_wr_idx_s2;
+  input logic                                  drain_skip;
 
   // ===========================================================================
   // Helpers
@@ -238,8 +246,16 @@ module nas_sq_sva (
         if (filt_inc_valid && filt_inc_thread == TID_W'(t) && filt_inc_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]++;
         end
-        if (sq_free && sq_free_thread == TID_W'(t) && free_bucket == FILTER_IDX_W'(b)) begin
+        // an SC or AMO leaves the filter at its release, not at its free
+        if (sq_free && !amo_sq_atomic[sq_free_idx] && sq_free_thread == TID_W'(t) &&
+            free_bucket == FILTER_IDX_W'(b)) begin
           filter_next[t][b]--;
+        end
+        for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+          if (amo_sq_release[entry] && sq_thread[entry*TID_W+:TID_W] == TID_W'(t) &&
+              entry_bucket[entry*FILTER_IDX_W+:FILTER_IDX_W] == FILTER_IDX_W'(b)) begin
+            filter_next[t][b]--;
+          end
         end
         if (filt_dec_valid && filt_dec_thread == TID_W'(t)) begin
           filter_next[t][b] -= int'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]);
@@ -334,10 +350,12 @@ module nas_sq_sva (
           sq_valid[e] && entry_done[e] |-> entry_searched[e] && entry_resolved[e]);
 
       a_report_after_done : assert property (@(posedge clk) disable iff (!rst_n)
-          sq_valid[e] && entry_reported[e] |-> entry_done[e] || entry_trap[e]);
+          sq_valid[e] && entry_reported[e] |-> (entry_done[e] && !amo_sq_atomic[e]) || entry_trap[e]);
 
+      // an SC or AMO is reported by the atomics unit
       a_commit_after_report : assert property (@(posedge clk) disable iff (!rst_n)
-          sq_valid[e] && entry_committed[e] |-> entry_reported[e] && !entry_trap[e]);
+          sq_valid[e] && entry_committed[e] |->
+          (entry_reported[e] || (amo_sq_atomic[e] && entry_done[e])) && !entry_trap[e]);
     end
   endgenerate
 
@@ -526,7 +544,9 @@ module nas_sq_sva (
   // ===========================================================================
   a_commit_oldest : assert property (@(posedge clk) disable iff (!rst_n)
       alloc_sq_commit |-> sq_valid[alloc_sq_commit_idx] && !entry_committed[alloc_sq_commit_idx] &&
-      entry_reported[alloc_sq_commit_idx] && !entry_trap[alloc_sq_commit_idx] &&
+      (entry_reported[alloc_sq_commit_idx] ||
+       (amo_sq_atomic[alloc_sq_commit_idx] && entry_done[alloc_sq_commit_idx])) &&
+      !entry_trap[alloc_sq_commit_idx] &&
       tag_of(alloc_sq_commit_idx) == commit_ref[commit_thread]);
 
   // ===========================================================================
@@ -552,7 +572,10 @@ module nas_sq_sva (
   // ===========================================================================
   // The checker keeps each thread's drain order as the L1 sees it: a
   // generation that a refusal of a live drain advances, the send and ack
-  // points, and whether the thread waits for the fill of a miss.
+  // points, and whether the thread waits for the fill of a miss. A performed
+  // SC or AMO has its turn on the port as a skip, which makes no request and
+  // moves the send point like an accepted drain. The skip names its thread on
+  // sq_dr_thread.
   logic                 flight1_valid;
   logic [TID_W-1:0]     flight1_thread;
   int                   flight1_gen;
@@ -564,22 +587,25 @@ module nas_sq_sva (
   logic                 wait_ref     [NAS_THREADS];
   logic [MSHR_W-1:0]    wait_mshr_ref[NAS_THREADS];
   logic                 live_refuse;
-  logic [NAS_THREADS-1:0] next_committed;
+  logic [NAS_THREADS-1:0] next_store;
+  logic [NAS_THREADS-1:0] next_skip;
   logic [NAS_THREADS-1:0] sendable;
 
   always_comb begin
     live_refuse = amo_dr_resp_valid && flight2_valid &&
         flight2_gen == gen_ref[flight2_thread] && amo_dr_resp_status != DR_RESP_ACK;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      next_committed[t] = 1'b0;
+      next_store[t] = 1'b0;
+      next_skip[t]  = 1'b0;
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         if (sq_valid[entry] && entry_committed[entry] &&
             thread_of(SQ_IDX_W'(entry)) == TID_W'(t) &&
             tag_of(SQ_IDX_W'(entry)) == send_ref[t]) begin
-          next_committed[t] = 1'b1;
+          if (!amo_sq_atomic[entry]) next_store[t] = 1'b1;
+          if (amo_sq_atomic[entry] && amo_sq_performed[entry]) next_skip[t] = 1'b1;
         end
       end
-      sendable[t] = next_committed[t] && !wait_ref[t] &&
+      sendable[t] = (next_store[t] || next_skip[t]) && !wait_ref[t] &&
           !(live_refuse && flight2_thread == TID_W'(t));
     end
   end
@@ -605,7 +631,8 @@ module nas_sq_sva (
         if (live_refuse && flight2_thread == TID_W'(t)) begin
           gen_ref[t]  <= gen_ref[t] + 1;
           send_ref[t] <= ack_ref[t];
-        end else if (sq_dr_valid && amo_dr_ready && sq_dr_thread == TID_W'(t)) begin
+        end else if (((sq_dr_valid && amo_dr_ready) || drain_skip) &&
+                     sq_dr_thread == TID_W'(t)) begin
           send_ref[t] <= send_ref[t] + 1'b1;
         end
         if (live_refuse && flight2_thread == TID_W'(t) && amo_dr_resp_status == DR_RESP_MISS) begin
@@ -629,17 +656,22 @@ module nas_sq_sva (
       sq_dr_valid && !amo_dr_ready && live_refuse && flight2_thread == sq_dr_thread |=>
       !sq_dr_valid);
 
-  // a thread waiting for its fill makes no request
+  // a thread waiting for its fill makes no request and takes no skip
   a_drain_not_waiting : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_dr_valid |-> !wait_ref[sq_dr_thread]);
+      sq_dr_valid || drain_skip |-> !wait_ref[sq_dr_thread]);
 
-  // a free port is offered the next store of a thread that can send
+  // a free port is offered the next store of a thread that can send, or
+  // passes the turn of its performed SC or AMO
   a_drain_port_used : assert property (@(posedge clk) disable iff (!rst_n)
-      !sq_dr_valid && |sendable |=> sq_dr_valid);
+      !sq_dr_valid && !drain_skip && |sendable |=> sq_dr_valid || drain_skip);
 
-  // the offer names the next store of its thread
+  // the offer names the next store of its thread, never an SC or AMO
   a_drain_in_order : assert property (@(posedge clk) disable iff (!rst_n)
-      sq_dr_valid && !$past(sq_dr_valid && !amo_dr_ready) |-> next_committed[sq_dr_thread]);
+      sq_dr_valid && !$past(sq_dr_valid && !amo_dr_ready) |-> next_store[sq_dr_thread]);
+
+  // a skip is the turn of the next entry of its thread, a performed SC or AMO
+  a_drain_skip_in_order : assert property (@(posedge clk) disable iff (!rst_n)
+      drain_skip |-> !sq_dr_valid && next_skip[sq_dr_thread]);
 
   a_drain_kind : assert property (@(posedge clk) disable iff (!rst_n)
       sq_dr_valid |-> sq_dr_kind == DRAIN_STORE && sq_dr_addr[WORD_OFS_W-1:0] == '0);
@@ -672,8 +704,8 @@ module nas_sq_sva (
       !filter_bad_high);
 
   // The checker marks each counted store by entry, from its p1 stage to its
-  // drain ack or flush, and works out what a flush must take out of each
-  // bucket one cycle later.
+  // drain ack, its release (an SC or AMO) or its flush, and works out what a
+  // flush must take out of each bucket one cycle later.
   logic [SQ_ENTRIES-1:0] search_p1;
   logic [SQ_ENTRIES-1:0] counted_ref;
   int                    dec_next    [FILTER_BUCKETS];
@@ -708,7 +740,8 @@ module nas_sq_sva (
     end else begin
       search_p1 <= search_set;
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        if (sq_flush_kill[entry] || (sq_free && sq_free_idx == SQ_IDX_W'(entry))) begin
+        if (sq_flush_kill[entry] || (sq_free && sq_free_idx == SQ_IDX_W'(entry)) ||
+            amo_sq_release[entry]) begin
           counted_ref[entry] <= 1'b0;
         end else if (filt_inc_valid && search_p1[entry]) begin
           counted_ref[entry] <= 1'b1;
@@ -722,6 +755,15 @@ module nas_sq_sva (
 
   a_filter_inc_entry : assert property (@(posedge clk) disable iff (!rst_n)
       filt_inc_valid |-> $onehot(search_p1));
+
+  // an SC or AMO is released once, while counted, and is gone from the
+  // filter by its free
+  a_filter_release_entry : assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(amo_sq_release) &&
+      ((amo_sq_release & ~(sq_valid & amo_sq_atomic & counted_ref)) == '0));
+
+  a_filter_release_before_free : assert property (@(posedge clk) disable iff (!rst_n)
+      sq_free && amo_sq_atomic[sq_free_idx] |-> !counted_ref[sq_free_idx]);
 
   a_filter_dec_cycle : assert property (@(posedge clk) disable iff (!rst_n)
       filt_dec_valid == dec_ref_valid);

@@ -89,3 +89,10 @@ localparam FILTER_CNT_W     = 6;
 localparam FILTER_DEC_W     = 4;
 localparam REPLAY_DELAY     = 3;
 localparam REPLAY_CNT_W     = 2;
+
+// -----------------------------------------------------------------------------
+// Atomics and fences
+// -----------------------------------------------------------------------------
+localparam FENCE_TRACKERS   = 2;
+localparam HOLD_SEQ_W       = 7;
+localparam EXEC_STATE_W     = 4;

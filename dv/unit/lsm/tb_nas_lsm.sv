@@ -30,6 +30,8 @@ module tb_nas_lsm;
   logic [DISP_SLOTS-1:0]             pred_walk_d2;
   logic [SQ_ENTRIES-1:0]             sq_valid;
   logic [SQ_ENTRIES-1:0]             sq_completed;
+  logic [LQ_ENTRIES-1:0]             amo_load_hold;
+  logic [LD_PIPES-1:0]               amo_sel_block;
   wire  [LD_PIPES*LQ_ENTRIES-1:0]    lsm_sel_c0;
   wire  [LD_PIPES-1:0]               lsm_sel_valid_c0;
   wire  [LD_PIPES*LQ_ENTRIES-1:0]    lsm_grant_c1;
@@ -51,6 +53,8 @@ module tb_nas_lsm;
       .pred_walk_d2      (pred_walk_d2),
       .sq_valid          (sq_valid),
       .sq_completed      (sq_completed),
+      .amo_load_hold     (amo_load_hold),
+      .amo_sel_block     (amo_sel_block),
       .lsm_sel_c0        (lsm_sel_c0),
       .lsm_sel_valid_c0  (lsm_sel_valid_c0),
       .lsm_grant_c1      (lsm_grant_c1),
@@ -109,6 +113,8 @@ module tb_nas_lsm;
   int stat_allocs;
   int stat_deallocs;
   int stat_clear_vs_write;
+  int stat_held;
+  int stat_blocked_pipe;
   int stat_walk_sel;
   int stat_skips;
   int stat_skip_ready;
@@ -202,7 +208,8 @@ module tb_nas_lsm;
     model_reset();
     set_phase(0);
     disp_thread = '0; alloc_lq_wr_d0 = '0; alloc_lq_idx_d0 = '0;
-    lq_valid = '0; lq_thread = '0; lq_issue_ok = '0;
+    lq_valid = '0; lq_thread = '0; lq_issue_ok = '0; amo_load_hold = '0; amo_sel_block = '0;
+    stat_held = 0; stat_blocked_pipe = 0;
     pred_row_wr_d2 = '0; pred_row_lq_idx_d2 = '0; pred_row_d2 = '0;
     pred_walk_d2 = '0;
     sq_valid = '0; sq_completed = '0;
@@ -258,6 +265,15 @@ module tb_nas_lsm;
         sq_completed[c] = (sq_state[c] == SQ_DONE);
       end
 
+      // loads held by the atomics unit, and a pipe blocked for a locked load
+      for (int i = 0; i < n_lq; i++) begin
+        amo_load_hold[i] = ($urandom_range(0, 99) < 8);
+        if (amo_load_hold[i] && lq_issue_ok[i]) stat_held++;
+      end
+      amo_sel_block = '0;
+      amo_sel_block[0] = ($urandom_range(0, 99) < 5);
+      if (amo_sel_block[0]) stat_blocked_pipe++;
+
       // allocation of free entries, slot 0 older
       alloc_lq_wr_d0 = '0;
       for (int s = 0; s < DISP_SLOTS; s++) begin
@@ -304,7 +320,7 @@ module tb_nas_lsm;
       // Expected select
       // -----------------------------------------------------------------------
       for (int i = 0; i < n_lq; i++) begin
-        ready_exp[i] = lq_issue_ok[i] && ((row_m[i] & keep) == '0);
+        ready_exp[i] = lq_issue_ok[i] && ((row_m[i] & keep) == '0) && !amo_load_hold[i];
       end
       exp_sel       = '0;
       exp_sel_valid = '0;
@@ -315,7 +331,7 @@ module tb_nas_lsm;
         best[0] = -1;
         best[1] = -1;
         for (int i = p; i < n_lq; i += LD_PIPES) begin
-          if (ready_exp[i]) begin
+          if (ready_exp[i] && !amo_sel_block[p]) begin
             int t;
             t = thread_m[i];
             if (best[t] < 0 || seq_m[i] < seq_m[best[t]]) best[t] = i;
@@ -489,13 +505,14 @@ module tb_nas_lsm;
     $display("oldest-ready passed over %0d times, longest run %0d cycle(s)",
              stat_blocked_cycles, stat_max_wait);
     $display("row writes with cleared columns %0d", stat_clear_vs_write);
+    $display("ready loads held %0d, blocked pipe 0 selects %0d", stat_held, stat_blocked_pipe);
     $display("walk selects %0d, skipped cycles %0d (%0d with a ready load), selects after %0d passes %0d",
              stat_walk_sel, stat_skips, stat_skip_ready, PASS_LIMIT, stat_limit_hits);
     $display("loads killed in D1 or D2 %0d, new loads with a stale column bit %0d",
              stat_early_kills, stat_stale_masked);
-    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0 ||
-        stat_skip_ready == 0 || stat_limit_hits == 0 || stat_early_kills == 0 ||
-        stat_stale_masked == 0) begin
+    if (stat_both_ready == 0 || stat_issued == 0 || stat_clear_vs_write == 0 || stat_held == 0 ||
+        stat_blocked_pipe == 0 || stat_skip_ready == 0 || stat_limit_hits == 0 ||
+        stat_early_kills == 0 || stat_stale_masked == 0) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin

@@ -59,6 +59,7 @@ module tb_nas_sq;
   logic [LD_PIPES*TID_W-1:0]           ldp_filt_thread_c1;
   logic [LD_PIPES*WORD_ADDR_W-1:0]     ldp_filt_addr_c1;
   logic [LD_PIPES*SQ_ENTRIES-1:0]      ldp_fp_c2;
+  logic [LD_PIPES-1:0]                 ldp_walk_event;
   logic                                lq_psearch_done;
   logic [TID_W-1:0]                    lq_psearch_done_thread;
   logic [TAG_W-1:0]                    lq_psearch_done_tag;
@@ -105,6 +106,14 @@ module tb_nas_sq;
   wire                                 sq_free;
   wire  [TID_W-1:0]                    sq_free_thread;
   wire  [SQ_IDX_W-1:0]                 sq_free_idx;
+  logic [SQ_ENTRIES-1:0]               amo_sq_atomic;
+  logic [SQ_ENTRIES-1:0]               amo_sq_performed;
+  logic [SQ_ENTRIES-1:0]               amo_sq_release;
+  wire  [SQ_ENTRIES-1:0]               sq_committed;
+  wire  [SQ_ENTRIES-1:0]               sq_done;
+  wire  [SQ_ENTRIES*WORD_ADDR_W-1:0]   sq_word_addr;
+  wire  [SQ_ENTRIES*DATA_W-1:0]        sq_data;
+  wire  [SQ_ENTRIES*MASK_W-1:0]        sq_mask;
   wire  [NAS_THREADS-1:0]              sq_flush_busy;
   wire                                 sq_cmpl_valid;
   wire  [TID_W-1:0]                    sq_cmpl_thread;
@@ -142,6 +151,7 @@ module tb_nas_sq;
       .ldp_filt_thread_c1    (ldp_filt_thread_c1),
       .ldp_filt_addr_c1      (ldp_filt_addr_c1),
       .ldp_fp_c2             (ldp_fp_c2),
+      .ldp_walk_event        (ldp_walk_event),
       .lq_psearch_done       (lq_psearch_done),
       .lq_psearch_done_thread(lq_psearch_done_thread),
       .lq_psearch_done_tag   (lq_psearch_done_tag),
@@ -152,6 +162,14 @@ module tb_nas_sq;
       .l1fill_valid          (l1fill_valid),
       .l1fill_mshr           (l1fill_mshr),
       .amo_sq_cmpl_ready     (amo_sq_cmpl_ready),
+      .amo_sq_atomic         (amo_sq_atomic),
+      .amo_sq_performed      (amo_sq_performed),
+      .amo_sq_release        (amo_sq_release),
+      .sq_committed          (sq_committed),
+      .sq_done               (sq_done),
+      .sq_word_addr          (sq_word_addr),
+      .sq_data               (sq_data),
+      .sq_mask               (sq_mask),
       .sq_valid              (sq_valid),
       .sq_thread             (sq_thread),
       .sq_tag                (sq_tag),
@@ -226,6 +244,7 @@ module tb_nas_sq;
   int     lq_base;           // report latency of the LQ model
   int     lq_extra;          // largest extra report latency
   int     flush_searched;    // random flushes aim at searched stores awaiting their report
+  int     atomic_pct;        // stores taken as SC or AMO
   int     miss0_pct;         // when not negative, thread 0 drains miss at this rate, else ack
   int     window_start;      // measured cycles of the stream and fill-wait scenarios
   int     window_end;
@@ -260,6 +279,10 @@ module tb_nas_sq;
     bit                     committed;
     longint                 commit_cycle;
     bit                     l1_written;
+    bit                     atomic;
+    bit                     performed;
+    bit                     released;
+    longint                 release_cycle;
   } store_t;
 
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -338,6 +361,14 @@ module tb_nas_sq;
   int               filt_expected [LD_PIPES];
   bit               flush_last;
 
+  // A drained entry stays readable by the FP compare in the next cycle and
+  // by an FP1 compare one cycle later, and returns to the free list only
+  // when the allocator would pick it again
+  store_t           freed_rec     [SQ_ENTRIES];
+  longint           freed_at      [SQ_ENTRIES];
+  int               held_idx      [$];
+  longint           held_at       [$];
+
   // driven this cycle, checked at the falling edge
   int               fp_idx        [LD_PIPES];
   bit               commit_now;
@@ -352,7 +383,9 @@ module tb_nas_sq;
   int      cnt_alloc, cnt_addr_first, cnt_data_first, cnt_trap, cnt_fault, cnt_cmpl;
   int      cnt_commit, cnt_free, cnt_miss, cnt_retry, cnt_stale, cnt_psearch, cnt_rsearch;
   int      cnt_flush, cnt_kill, cnt_kill_searched, cnt_stale_sent, cnt_fp, cnt_fp_data;
+  int      cnt_fp_freed;
   int      cnt_filt, cnt_filt_nonzero, cnt_fill_same, cnt_reset, cnt_stale_realloc;
+  int      cnt_atomic, cnt_atomic_performed, cnt_atomic_free, cnt_atomic_trap;
   int      cnt_window_cmpl, cnt_window_commit, cnt_other_drain, max_other_latency;
   int      cnt_flush_again;
   bit      flush_thread_last_valid;
@@ -465,11 +498,17 @@ module tb_nas_sq;
     return n;
   endfunction
 
+  // A released SC or AMO leaves the count at the end of its release cycle
   function automatic int filter_count(input bit [TID_W-1:0] t, input bit [FILTER_IDX_W-1:0] b);
     int n;
     n = 0;
     for (int k = 0; k < order[t].size(); k++) begin
-      if (st[order[t][k]].searched && bucket_of(st[order[t][k]].va[PA_W-1:WORD_OFS_W]) == b) n++;
+      store_t s;
+      s = st[order[t][k]];
+      if (s.searched && !(s.released && s.release_cycle < now) &&
+          bucket_of(s.va[PA_W-1:WORD_OFS_W]) == b) begin
+        n++;
+      end
     end
     return n;
   endfunction
@@ -513,6 +552,7 @@ module tb_nas_sq;
     ldp_filt_thread_c1     = '0;
     ldp_filt_addr_c1       = '0;
     ldp_fp_c2              = '0;
+    ldp_walk_event         = '0;
     lq_psearch_done        = 1'b0;
     lq_psearch_done_thread = '0;
     lq_psearch_done_tag    = '0;
@@ -523,6 +563,9 @@ module tb_nas_sq;
     l1fill_valid           = 1'b0;
     l1fill_mshr            = '0;
     amo_sq_cmpl_ready      = 1'b0;
+    amo_sq_atomic          = '0;
+    amo_sq_performed       = '0;
+    amo_sq_release         = '0;
   endtask
 
   task automatic drive_flush();
@@ -539,7 +582,8 @@ module tb_nas_sq;
       for (int k = 0; k < order[t].size(); k++) begin
         int i;
         i = order[t][k];
-        if (!st[i].committed && (!flush_searched || (st[i].searched && !st[i].done))) begin
+        if (!st[i].committed && !st[i].performed &&
+            (!flush_searched || (st[i].searched && !st[i].done))) begin
           victims.push_back(i);
         end
       end
@@ -640,7 +684,8 @@ module tb_nas_sq;
       n.tag      = tail_tag[t];
       tail_tag[t]++;
       n.rob      = next_rob[t];
-      n.size     = $urandom_range(0, 3);
+      n.atomic   = pct(atomic_pct);
+      n.size     = n.atomic ? $urandom_range(2, 3) : $urandom_range(0, 3);
       begin
         bit [VA_W-1:0] va;
         va = region(t) + 64'($urandom_range(0, word_span - 1)) * 8;
@@ -677,7 +722,9 @@ module tb_nas_sq;
       alloc_sq_idx_d0[s*SQ_IDX_W+:SQ_IDX_W]      = i[SQ_IDX_W-1:0];
       alloc_store_tag_d0[s*TAG_W+:TAG_W]         = n.tag;
       disp_thread[s*TID_W+:TID_W]                = n.thread;
-      disp_kind[s*KIND_W+:KIND_W]                = KIND_STORE;
+      disp_kind[s*KIND_W+:KIND_W]                = n.atomic ? KIND_AMO : KIND_STORE;
+      if (n.atomic) cnt_atomic++;
+      if (n.atomic && n.trap) cnt_atomic_trap++;
       disp_size[s*SIZE_W+:SIZE_W]                = n.size;
       disp_rob_tag[s*ROB_TAG_W+:ROB_TAG_W]       = n.rob;
       // slot 0 is older when both slots are of one thread
@@ -806,6 +853,7 @@ module tb_nas_sq;
         i = $urandom_range(0, SQ_ENTRIES - 1);
         fp_idx[p] = i;
         ldp_fp_c2[p*SQ_ENTRIES+i] = 1'b1;
+        ldp_walk_event[p] = pct(30);
       end
       if (pct(60)) begin
         int t;
@@ -824,8 +872,10 @@ module tb_nas_sq;
   // ===========================================================================
   task automatic check_fp();
     for (int p = 0; p < LD_PIPES; p++) begin
-      int i;
-      bit exp_completed;
+      int     i;
+      bit     exp_completed;
+      bit     shadow;
+      store_t e;
       i = fp_idx[p];
       if (i < 0) begin
         if (sq_fp_valid_c2[p] || sq_fp_completed_c2[p] || sq_fp_searched_c2[p] ||
@@ -835,44 +885,50 @@ module tb_nas_sq;
         continue;
       end
       cnt_fp++;
-      if (sq_fp_valid_c2[p] != st[i].valid) begin
+      shadow = (freed_at[i] == now - 1) || (ldp_walk_event[p] && freed_at[i] == now - 2);
+      e      = shadow ? freed_rec[i] : st[i];
+      if (shadow) cnt_fp_freed++;
+      if (sq_fp_valid_c2[p] != (e.valid || shadow)) begin
         fail($sformatf("pipe %0d entry %0d valid %0b, expected %0b", p, i, sq_fp_valid_c2[p],
-                       st[i].valid));
+                       e.valid || shadow));
         continue;
       end
-      if (!st[i].valid) continue;
-      if (sq_fp_thread_c2[p*TID_W+:TID_W] != st[i].thread ||
-          sq_fp_tag_c2[p*TAG_W+:TAG_W] != st[i].tag) begin
+      if (!e.valid && !shadow) continue;
+      if (sq_fp_thread_c2[p*TID_W+:TID_W] != e.thread ||
+          sq_fp_tag_c2[p*TAG_W+:TAG_W] != e.tag) begin
         fail($sformatf("pipe %0d entry %0d thread or tag", p, i));
       end
-      exp_completed = (st[i].addr_vis <= now) && (st[i].trap || st[i].data_vis <= now);
+      // an SC or AMO completes when it is performed, and a drained entry has
+      exp_completed = shadow ||
+                      ((e.addr_vis <= now) && (e.trap || e.data_vis <= now) &&
+                       (!e.atomic || e.trap || e.performed));
       if (sq_fp_completed_c2[p] != exp_completed) begin
         fail($sformatf("pipe %0d entry %0d completed %0b, expected %0b", p, i,
                        sq_fp_completed_c2[p], exp_completed));
       end
-      if (st[i].searched && !sq_fp_searched_c2[p]) begin
+      if ((e.searched || shadow) && !sq_fp_searched_c2[p]) begin
         fail($sformatf("pipe %0d entry %0d searched flag low after its search", p, i));
       end
-      if (sq_fp_searched_c2[p] && !exp_completed) begin
+      if (sq_fp_searched_c2[p] && !((e.addr_vis <= now) && (e.data_vis <= now))) begin
         fail($sformatf("pipe %0d entry %0d searched before completion", p, i));
       end
-      if (st[i].addr_vis <= now) begin
+      if (e.addr_vis <= now) begin
         bit [MASK_W-1:0] m;
-        m = st[i].trap ? '0 : mask_of(st[i].size, st[i].va[WORD_OFS_W-1:0]);
+        m = e.trap ? '0 : mask_of(e.size, e.va[WORD_OFS_W-1:0]);
         if (sq_fp_mask_c2[p*MASK_W+:MASK_W] != m) begin
           fail($sformatf("pipe %0d entry %0d mask %h, expected %h", p, i,
                          sq_fp_mask_c2[p*MASK_W+:MASK_W], m));
         end
-        if (!st[i].trap && sq_fp_addr_c2[p*WORD_ADDR_W+:WORD_ADDR_W] != st[i].va[PA_W-1:WORD_OFS_W]) begin
+        if (!e.trap && sq_fp_addr_c2[p*WORD_ADDR_W+:WORD_ADDR_W] != e.va[PA_W-1:WORD_OFS_W]) begin
           fail($sformatf("pipe %0d entry %0d address", p, i));
         end
-        if (!st[i].trap && st[i].data_vis <= now) begin
+        if (!e.trap && e.data_vis <= now) begin
           bit [DATA_W-1:0] lane_mask;
           lane_mask = expand(m);
           cnt_fp_data++;
-          if ((sq_fp_data_c2[p*DATA_W+:DATA_W] & lane_mask) != (lanes_of(st[i].size, st[i].value) & lane_mask)) begin
+          if ((sq_fp_data_c2[p*DATA_W+:DATA_W] & lane_mask) != (lanes_of(e.size, e.value) & lane_mask)) begin
             fail($sformatf("pipe %0d entry %0d data %h, expected %h under mask %h", p, i,
-                           sq_fp_data_c2[p*DATA_W+:DATA_W], lanes_of(st[i].size, st[i].value), m));
+                           sq_fp_data_c2[p*DATA_W+:DATA_W], lanes_of(e.size, e.value), m));
           end
         end
       end else if (sq_fp_mask_c2[p*MASK_W+:MASK_W] != 0) begin
@@ -986,6 +1042,7 @@ module tb_nas_sq;
       return;
     end
     if (st[i].reported) fail("store reported twice");
+    if (st[i].atomic && !st[i].trap) fail("SC or AMO reported by the SQ");
     if (st[i].trap) begin
       if (!sq_cmpl_trap || sq_cmpl_cause != st[i].cause) fail("trap report fields");
     end else begin
@@ -1090,16 +1147,71 @@ module tb_nas_sq;
             max_other_latency = int'(now - st[resp_cur.idx].commit_cycle);
           end
         end
-        st[resp_cur.idx].valid = 1'b0;
-        free_list.push_back(resp_cur.idx);
+        drained(resp_cur.idx);
         cnt_free++;
       end
     end else if (sq_free) begin
-      fail("free without a response");
+      // a performed SC or AMO leaves after its commit without a drain request
+      int t;
+      int i;
+      t = sq_free_thread;
+      i = sq_free_idx;
+      if (order[t].size() == 0 || order[t][0] != i || !st[i].atomic || !st[i].performed ||
+          !st[i].committed) begin
+        fail("free without a response");
+      end else begin
+        void'(order[t].pop_front());
+        drained(i);
+        cnt_free++;
+        cnt_atomic_free++;
+      end
     end
   endtask
 
+  // The atomics unit performs the oldest store of a thread once it is an SC
+  // or AMO whose search has reported, reports it in its place, and takes its
+  // count out of the filter in the same cycle. It performs one at a time.
+  task automatic drive_atomic();
+    int first;
+    first = $urandom_range(0, NAS_THREADS - 1);
+    for (int k = 0; k < NAS_THREADS; k++) begin
+      int t;
+      int i;
+      t = (first + k) % NAS_THREADS;
+      if (order[t].size() == 0 || amo_sq_release != '0) continue;
+      i = order[t][0];
+      if (st[i].atomic && !st[i].trap && st[i].done && !st[i].performed && alive(i) && pct(30)) begin
+        st[i].performed    = 1'b1;
+        st[i].reported     = 1'b1;
+        st[i].report_cycle = now;
+        st[i].l1_written   = 1'b1;
+        st[i].released      = 1'b1;
+        st[i].release_cycle = now;
+        amo_sq_release[i]   = 1'b1;
+        cnt_atomic_performed++;
+      end
+    end
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      amo_sq_atomic[i]    = st[i].atomic;
+      amo_sq_performed[i] = st[i].performed;
+    end
+  endtask
+
+  task automatic drained(input int i);
+    freed_rec[i] = st[i];
+    freed_at[i]  = now;
+    st[i].valid  = 1'b0;
+    held_idx.push_back(i);
+    held_at.push_back(now);
+  endtask
+
   task automatic apply_cycle_updates();
+    // drained entries the allocator may pick again from the next cycle
+    while (held_at.size() > 0 && held_at[0] + 1 <= now) begin
+      free_list.push_back(held_idx.pop_front());
+      void'(held_at.pop_front());
+    end
+
     // commit
     if (commit_now) begin
       st[commit_idx].committed    = 1'b1;
@@ -1170,6 +1282,7 @@ module tb_nas_sq;
     lq_base        = LQ_LATENCY;
     lq_extra       = 0;
     flush_searched = 0;
+    atomic_pct     = 0;
     alloc_stream   = 0;
     miss0_pct      = -1;
     window_start   = 0;
@@ -1230,6 +1343,16 @@ module tb_nas_sq;
         word_span      = 4;
         run_cycles     = 4000;
       end
+      "atomic": begin
+        // SC and AMO entries among stores, some misaligned, with misses and flushes
+        atomic_pct    = 30;
+        misalign_pct  = 4;
+        flush_pct     = 2;
+        commit_pct    = 70;
+        dr_ready_pct  = 70;
+        ack_pct       = 75;
+        run_cycles    = 6000;
+      end
       "stream": begin
         // one thread, one store a cycle with both operands in the cycle after
         // dispatch, every port ready and the ROB committing each store in the
@@ -1258,6 +1381,7 @@ module tb_nas_sq;
         run_cycles     = 4000;
       end
       "reset", "random": begin
+        atomic_pct    = 5;
         misalign_pct  = 3;
         fault_pct     = 2;
         flush_pct     = 2;
@@ -1289,6 +1413,7 @@ module tb_nas_sq;
     drive_lq();
     drive_l1();
     drive_reads();
+    drive_atomic();
     @(negedge clk);
     check_fp();
     check_kill();
@@ -1314,6 +1439,8 @@ module tb_nas_sq;
 
   task automatic reset_model();
     free_list.delete();
+    held_idx.delete();
+    held_at.delete();
     stale_list.delete();
     rsearch_exp.delete();
     done_queue.delete();
@@ -1322,7 +1449,8 @@ module tb_nas_sq;
     last_done_cycle = now;
     next_mshr = '0;
     for (int i = 0; i < SQ_ENTRIES; i++) begin
-      st[i] = '{default: 0};
+      st[i]       = '{default: 0};
+      freed_at[i] = -100;
       free_list.push_back(i);
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
@@ -1492,6 +1620,7 @@ module tb_nas_sq;
         require("flushes", cnt_flush);
       end
       "drain": begin
+        require("forwarding reads of a drained entry", cnt_fp_freed);
         require("misses", cnt_miss);
         require("retries", cnt_retry);
         require("ignored retries", cnt_stale);
@@ -1508,6 +1637,13 @@ module tb_nas_sq;
         require("stale operands in the reallocation cycle", cnt_stale_realloc);
       end
       "reset": require("resets in traffic", cnt_reset);
+      "atomic": begin
+        require("SC or AMO entries", cnt_atomic);
+        require("performed SC or AMO entries", cnt_atomic_performed);
+        require("SC or AMO entries freed without a drain", cnt_atomic_free);
+        require("trapped SC or AMO entries", cnt_atomic_trap);
+        require("misses", cnt_miss);
+      end
       "random": begin
         require("misses", cnt_miss);
         require("flushes", cnt_flush);
@@ -1524,8 +1660,10 @@ module tb_nas_sq;
              cnt_rsearch, cnt_psearch, cnt_flush, cnt_kill, cnt_kill_searched);
     $display("  drains missed %0d (fill same cycle %0d), retried %0d, ignored %0d, stale operands %0d (reallocation cycle %0d)",
              cnt_miss, cnt_fill_same, cnt_retry, cnt_stale, cnt_stale_sent, cnt_stale_realloc);
-    $display("  forwarding reads %0d (with data %0d), filter reads %0d (non-zero %0d), flushes of one thread in consecutive cycles %0d",
-             cnt_fp, cnt_fp_data, cnt_filt, cnt_filt_nonzero, cnt_flush_again);
+    $display("  forwarding reads %0d (with data %0d, of drained entries %0d), filter reads %0d (non-zero %0d), flushes of one thread in consecutive cycles %0d",
+             cnt_fp, cnt_fp_data, cnt_fp_freed, cnt_filt, cnt_filt_nonzero, cnt_flush_again);
+    $display("  SC or AMO entries %0d (trapped %0d), performed %0d, freed without a drain %0d",
+             cnt_atomic, cnt_atomic_trap, cnt_atomic_performed, cnt_atomic_free);
     if (errors != 0) begin
       $display("FAIL: %s, %0d errors", test_name, errors);
       $fatal(1);
