@@ -808,6 +808,9 @@ module nas_sq_filter_sva (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
+    filt_rel_valid,
+    filt_rel_thread,
+    filt_rel_bucket,
     filt_dec_valid,
     filt_dec_thread,
     filt_dec_count,
@@ -829,6 +832,9 @@ module nas_sq_filter_sva (
   input logic                                  filt_ack_valid;
   input logic [TID_W-1:0]                      filt_ack_thread;
   input logic [FILTER_IDX_W-1:0]               filt_ack_bucket;
+  input logic                                  filt_rel_valid;
+  input logic [TID_W-1:0]                      filt_rel_thread;
+  input logic [FILTER_IDX_W-1:0]               filt_rel_bucket;
   input logic                                  filt_dec_valid;
   input logic [TID_W-1:0]                      filt_dec_thread;
   input logic [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
@@ -858,6 +864,9 @@ module nas_sq_filter_sva (
       automatic logic [FILTER_IDX_W-1:0] b       = FILTER_IDX_W'(c % FILTER_BUCKETS);
       automatic int                      removed = 0;
       if (filt_ack_valid && filt_ack_thread == t && filt_ack_bucket == b) begin
+        removed++;
+      end
+      if (filt_rel_valid && filt_rel_thread == t && filt_rel_bucket == b) begin
         removed++;
       end
       if (filt_dec_valid && filt_dec_thread == t) begin
@@ -934,7 +943,11 @@ module nas_sq_searched_sva (
     filt_dec_thread,
     filt_dec_count,
     alloc_flush_f1,
-    alloc_flush_thread_f1
+    alloc_flush_thread_f1,
+    amo_sq_release,
+    release_valid,
+    release_thread,
+    release_bucket
 );
 
 `include "nas_params.vh"
@@ -957,6 +970,13 @@ module nas_sq_searched_sva (
   input logic [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
   input logic                                  alloc_flush_f1;
   input logic [TID_W-1:0]                      alloc_flush_thread_f1;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_release;
+  input logic                                  release_valid;
+  input logic [TID_W-1:0]                      release_thread;
+  input logic [FILTER_IDX_W-1:0]               release_bucket;
+
+  // an SC or AMO leaves the filter at its release and stays in the queue
+  logic [SQ_ENTRIES-1:0]       released_q;
 
   // Loop bound held in a variable, so the simulator keeps the loops rolled
   int loop_entries = SQ_ENTRIES;
@@ -975,8 +995,10 @@ module nas_sq_searched_sva (
       for (int c = 0; c < COUNTERS; c++) counted[c] <= 0;
       for (int t = 0; t < NAS_THREADS; t++) flush_lag_q[t] <= '0;
       searched_prev_q <= '0;
+      released_q      <= '0;
     end else begin
       searched_prev_q <= entry_searched;
+      released_q      <= (released_q | amo_sq_release) & entry_valid;
       for (int t = 0; t < NAS_THREADS; t++) begin
         flush_lag_q[t] <= {flush_lag_q[t][1:0], alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t)};
       end
@@ -986,6 +1008,7 @@ module nas_sq_searched_sva (
         automatic int                      next = counted[c];
         if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) next++;
         if (sq_free && sq_free_thread == t && free_bucket == b) next--;
+        if (release_valid && release_thread == t && release_bucket == b) next--;
         if (filt_dec_valid && filt_dec_thread == t) begin
           next -= int'(filt_dec_count[int'(b)*FILTER_DEC_W+:FILTER_DEC_W]);
         end
@@ -998,7 +1021,7 @@ module nas_sq_searched_sva (
     automatic int held[COUNTERS];
     for (int c = 0; c < COUNTERS; c++) held[c] = 0;
     for (int e = 0; e < loop_entries; e++) begin
-      if (entry_valid[e] && entry_searched[e] && searched_prev_q[e]) begin
+      if (entry_valid[e] && entry_searched[e] && searched_prev_q[e] && !released_q[e]) begin
         held[int'(entry_thread[e*TID_W+:TID_W]) * FILTER_BUCKETS +
              int'(entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W])]++;
       end
