@@ -64,6 +64,8 @@ module nas_lsm_formal (
       .pred_row_lq_idx_d2(pred_row_lq_idx_d2),
       .pred_row_d2       (pred_row_d2),
       .pred_walk_d2      (pred_walk_d2),
+      .amo_load_hold     ({LQ_ENTRIES{1'b0}}),
+      .amo_sel_block     ({LD_PIPES{1'b0}}),
       .sq_valid          (sq_valid),
       .sq_completed      (sq_completed),
       .lsm_sel_c0        (lsm_sel_c0),

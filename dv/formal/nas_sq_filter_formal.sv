@@ -11,6 +11,9 @@ module nas_sq_filter_formal (
     filt_ack_valid,
     filt_ack_thread,
     filt_ack_bucket,
+    filt_rel_valid,
+    filt_rel_thread,
+    filt_rel_bucket,
     filt_dec_valid,
     filt_dec_thread,
     filt_dec_count,
@@ -35,6 +38,9 @@ module nas_sq_filter_formal (
   input wire                                  filt_ack_valid;
   input wire [TID_W-1:0]                      filt_ack_thread;
   input wire [FILTER_IDX_W-1:0]               filt_ack_bucket;
+  input wire                                  filt_rel_valid;
+  input wire [TID_W-1:0]                      filt_rel_thread;
+  input wire [FILTER_IDX_W-1:0]               filt_rel_bucket;
   input wire                                  filt_dec_valid;
   input wire [TID_W-1:0]                      filt_dec_thread;
   input wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
@@ -56,6 +62,9 @@ module nas_sq_filter_formal (
       .filt_ack_valid       (filt_ack_valid),
       .filt_ack_thread      (filt_ack_thread),
       .filt_ack_bucket      (filt_ack_bucket),
+      .filt_rel_valid       (filt_rel_valid),
+      .filt_rel_thread      (filt_rel_thread),
+      .filt_rel_bucket      (filt_rel_bucket),
       .filt_dec_valid       (filt_dec_valid),
       .filt_dec_thread(filt_dec_thread),
       .filt_dec_count       (filt_dec_count),
@@ -75,6 +84,7 @@ module nas_sq_filter_formal (
   reg  [COUNTERS*STORED_W-1:0] stored_next;
   reg  [COUNTERS-1:0]          plus;
   reg  [COUNTERS-1:0]          minus_ack;
+  reg  [COUNTERS-1:0]          minus_rel;
   reg  [COUNTERS*STORED_W-1:0] minus_flush;
 
   always @(posedge clk) started_q <= 1'b1;
@@ -88,11 +98,14 @@ module nas_sq_filter_formal (
                   filt_inc_bucket == FILTER_IDX_W'(b);
         minus_ack[c] = filt_ack_valid && filt_ack_thread == TID_W'(t) &&
                        filt_ack_bucket == FILTER_IDX_W'(b);
+        minus_rel[c] = filt_rel_valid && filt_rel_thread == TID_W'(t) &&
+                       filt_rel_bucket == FILTER_IDX_W'(b);
         minus_flush[c*STORED_W+:STORED_W] =
             (filt_dec_valid && filt_dec_thread == TID_W'(t)) ?
             STORED_W'(filt_dec_count[b*FILTER_DEC_W+:FILTER_DEC_W]) : '0;
         stored_next[c*STORED_W+:STORED_W] = stored_q[c*STORED_W+:STORED_W] +
-            STORED_W'(plus[c]) - STORED_W'(minus_ack[c]) - minus_flush[c*STORED_W+:STORED_W];
+            STORED_W'(plus[c]) - STORED_W'(minus_ack[c]) - STORED_W'(minus_rel[c]) -
+            minus_flush[c*STORED_W+:STORED_W];
       end
     end
   end
@@ -109,7 +122,8 @@ module nas_sq_filter_formal (
   // earlier cycle, and one bucket never counts more stores than the queue
   // holds.
   for (genvar c = 0; c < COUNTERS; c++) begin : g_assume
-    wire [STORED_W-1:0] removed = STORED_W'(minus_ack[c]) + minus_flush[c*STORED_W+:STORED_W];
+    wire [STORED_W-1:0] removed = STORED_W'(minus_ack[c]) + STORED_W'(minus_rel[c]) +
+                                  minus_flush[c*STORED_W+:STORED_W];
 
     always @(*) begin
       assume (removed <= stored_q[c*STORED_W+:STORED_W]);
@@ -132,7 +146,7 @@ module nas_sq_filter_formal (
 
       wire [FILTER_CNT_W-1:0] count = u_filter.g_thread[t].g_bucket[b].count_q;
       wire [STORED_W:0]       up    = {2'b00, count} + (STORED_W + 1)'(plus[C]);
-      wire [STORED_W:0]       down  = (STORED_W + 1)'(minus_ack[C]) +
+      wire [STORED_W:0]       down  = (STORED_W + 1)'(minus_ack[C]) + (STORED_W + 1)'(minus_rel[C]) +
                                       (STORED_W + 1)'(minus_flush[C*STORED_W+:STORED_W]);
 
       always @(*) begin
