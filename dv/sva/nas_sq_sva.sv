@@ -936,7 +936,7 @@ module nas_sq_searched_sva (
     filt_inc_valid,
     filt_inc_thread,
     filt_inc_bucket,
-    sq_free,
+    free_store,
     sq_free_thread,
     free_bucket,
     filt_dec_valid,
@@ -962,7 +962,7 @@ module nas_sq_searched_sva (
   input logic                                  filt_inc_valid;
   input logic [TID_W-1:0]                      filt_inc_thread;
   input logic [FILTER_IDX_W-1:0]               filt_inc_bucket;
-  input logic                                  sq_free;
+  input logic                                  free_store;
   input logic [TID_W-1:0]                      sq_free_thread;
   input logic [FILTER_IDX_W-1:0]               free_bucket;
   input logic                                  filt_dec_valid;
@@ -1007,7 +1007,7 @@ module nas_sq_searched_sva (
         automatic logic [FILTER_IDX_W-1:0] b    = FILTER_IDX_W'(c % FILTER_BUCKETS);
         automatic int                      next = counted[c];
         if (filt_inc_valid && filt_inc_thread == t && filt_inc_bucket == b) next++;
-        if (sq_free && sq_free_thread == t && free_bucket == b) next--;
+        if (free_store && sq_free_thread == t && free_bucket == b) next--;
         if (release_valid && release_thread == t && release_bucket == b) next--;
         if (filt_dec_valid && filt_dec_thread == t) begin
           next -= int'(filt_dec_count[int'(b)*FILTER_DEC_W+:FILTER_DEC_W]);
