@@ -4,7 +4,7 @@
 # ==============================================================================
 
 MODEL_DIR           := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-BUILD_DIR           ?= build
+BUILD_DIR           ?= $(or $(BUILD),build)
 MODEL_BUILD_DIR     ?= $(BUILD_DIR)/model
 RUMUR               ?= rumur
 MODEL_CC            ?= gcc
@@ -13,6 +13,10 @@ MODEL_LDLIBS        ?= -lpthread
 MODEL_TIMEOUT       ?= 300
 MODEL_LONG_TIMEOUT  ?= 900
 
+# The checker's thread count is fixed when its C is generated. Take it from
+# the cores this make may use (nproc follows taskset), not from the machine.
+MODEL_THREADS       ?= $(shell nproc)
+
 # Deadlock is checked by each model's own liveness property, so the checker's
 # stuttering test is off (a finished model idles in place).
 RUMUR_FLAGS         ?= --deadlock-detection off --pack-state off
@@ -20,14 +24,14 @@ RUMUR_FLAGS         ?= --deadlock-detection off --pack-state off
 MODEL_RUN           := $(MODEL_DIR)/run_model.sh
 MODEL_NAMES         := l1_messages l1_messages_no_sc_exempt \
                        ordering_pipe ordering_pipe_two_thread \
-                       ordering_pipe_mispredict
+                       ordering_pipe_walk ordering_pipe_mispredict
 
 .PHONY: model model-l1-messages model-sc-deadlock model-ordering-pipe \
-        model-ordering-pipe-two-thread model-ordering-pipe-mispredict \
-        model-alternatives
+        model-ordering-pipe-two-thread model-ordering-pipe-walk \
+        model-ordering-pipe-mispredict model-alternatives
 
 model: model-l1-messages model-sc-deadlock model-ordering-pipe \
-       model-ordering-pipe-two-thread
+       model-ordering-pipe-two-thread model-ordering-pipe-walk
 
 # ------------------------------------------------------------------------------
 # Model sources, one per run
@@ -52,6 +56,12 @@ $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.m: $(MODEL_DIR)/ordering_pipe.m
 	sed -e 's/^\(  THREADS *: *\)1;/\12;/' $< > $@
 	grep -q '^  THREADS *: *2;' $@
 
+# three stores and one load, for the forwarding walk
+$(MODEL_BUILD_DIR)/ordering_pipe_walk.m: $(MODEL_DIR)/ordering_pipe.m
+	mkdir -p $(@D)
+	sed -e 's/^\(  WALK_PROGRAMS *: *\)false;/\1true;/' $< > $@
+	grep -q '^  WALK_PROGRAMS *: *true;' $@
+
 # ROB flushes at any uncommitted op; longer than the model limit, so it is
 # not part of the model target
 $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.m: $(MODEL_DIR)/ordering_pipe.m
@@ -64,7 +74,7 @@ $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.m: $(MODEL_DIR)/ordering_pipe.m
 # ------------------------------------------------------------------------------
 
 $(MODEL_BUILD_DIR)/%.c: $(MODEL_BUILD_DIR)/%.m
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --threads $(MODEL_THREADS) --output $@ $<
 
 $(MODEL_BUILD_DIR)/%.verifier: $(MODEL_BUILD_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< $(MODEL_LDLIBS)
@@ -79,7 +89,8 @@ MODEL_ALT_SCRIPT    := $(MODEL_DIR)/alternative_rules.py
 MODEL_ALT_L1        := stale_marks_off
 MODEL_ALT_PIPE      := mark_late exempt_always no_filter no_precommit_search \
                        no_coherence row_beats_clear report_ignores_marks \
-                       coherence_at_ack
+                       coherence_at_ack walk_mark_any walk_exempt_fp \
+                       request_after_training
 MODEL_ALT_NAMES     := $(addprefix alt_l1_,$(MODEL_ALT_L1)) \
                        $(addprefix alt_pipe_,$(MODEL_ALT_PIPE))
 
@@ -112,6 +123,10 @@ model-ordering-pipe-two-thread: $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.veri
 	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/ordering_pipe_two_thread.log \
 	  $(MODEL_TIMEOUT) pass
 
+model-ordering-pipe-walk: $(MODEL_BUILD_DIR)/ordering_pipe_walk.verifier
+	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/ordering_pipe_walk.log \
+	  $(MODEL_TIMEOUT) pass
+
 model-ordering-pipe-mispredict: $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.verifier
 	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/ordering_pipe_mispredict.log \
 	  $(MODEL_LONG_TIMEOUT) pass
@@ -134,3 +149,7 @@ model-alternatives: $(foreach n,$(MODEL_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).verif
 	  "every op commits and every store drains"
 	$(call MODEL_ALT_RUN,alt_pipe_report_ignores_marks) pass
 	$(call MODEL_ALT_RUN,alt_pipe_coherence_at_ack) pass
+	$(call MODEL_ALT_RUN,alt_pipe_walk_mark_any) asserts "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_walk_exempt_fp) asserts "$(MODEL_WRONG_VALUE)"
+	$(call MODEL_ALT_RUN,alt_pipe_request_after_training) asserts \
+	  "load committed with a violation flagged"

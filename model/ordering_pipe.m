@@ -8,11 +8,14 @@
 -- -----------------------------------------------------------------------------
 
 -- THREADS = 2 moves the second store to thread 1, so that its drain enters
--- the coherence search of thread 0's two loads. FILTER_ALIAS puts words A and
--- B in one filter bucket. MISPREDICT_FLUSH lets the ROB flush at any
+-- the coherence search of thread 0's two loads. WALK_PROGRAMS replaces the
+-- programs by three stores and one load, so that a store between or after
+-- the two predicted stores can search a walking load. FILTER_ALIAS puts words
+-- A and B in one filter bucket. MISPREDICT_FLUSH lets the ROB flush at any
 -- uncommitted op as well as at an ordering-flush request.
 const
   THREADS          : 1;
+  WALK_PROGRAMS    : false;
   FILTER_ALIAS     : true;
   MISPREDICT_FLUSH : false;
 
@@ -22,13 +25,16 @@ const
 
 const
   OPS            : 4;
-  STORES         : 2;
-  LOADS          : 2;
+  STORES         : (WALK_PROGRAMS ? 3 : 2);
+  LOADS          : OPS - STORES;
   NO_POS         : OPS;
   NO_STORE       : STORES;
   NO_LOAD        : LOADS;
   INIT_VALUE     : STORES;
-  PROGRAMS       : (THREADS = 1 ? 6 : 4);
+  PROGRAMS       : (WALK_PROGRAMS ? 3 : (THREADS = 1 ? 6 : 4));
+  VECTORS        : (WALK_PROGRAMS ? 8 : 4);
+  MISS_SETS      : (WALK_PROGRAMS ? 2 : 4);
+  TRAIN_CYCLES   : 4;
 
 type
   pos_t          : 0..OPS-1;
@@ -42,25 +48,29 @@ type
   value_t        : 0..STORES;
   count_t        : 0..STORES;
   bucket_t       : 0..1;
-  vector_t       : 0..3;
+  vector_t       : 0..VECTORS-1;
   program_t      : 0..PROGRAMS-1;
   dispatch_n_t   : 0..2;
+  train_count_t  : 0..TRAIN_CYCLES;
   drain_thread_t : 0..THREADS-1;
   search_set_t   : 0..(THREADS = 1 ? 1 : 3);
   flush_pick_t   : 0..(MISPREDICT_FLUSH ? OPS : 0);
 
   word_t         : enum { WORD_A, WORD_B };
 
-  operand_t      : enum { OPD_NONE, OPD_LOAD_ADDR0, OPD_LOAD_ADDR1,
-                          OPD_STORE_ADDR0, OPD_STORE_ADDR1,
-                          OPD_STORE_DATA0, OPD_STORE_DATA1 };
-  l1_answer_t    : enum { L1_HIT, L1_MISS0, L1_MISS1, L1_MISS_BOTH };
+  -- none, then each load address, each store address, each store data
+  operand_t      : 0..LOADS+2*STORES;
+  -- bit x: load x, in c3 or at its FP1 compare, misses or is replayed
+  l1_answer_t    : 0..MISS_SETS-1;
   drain_act_t    : enum { DRAIN_NONE, DRAIN_ACK, DRAIN_REFUSE };
 
   store_state_t  : enum { SS_IDLE, SS_D0, SS_D1, SS_QUEUED, SS_FREED };
+  -- LS_FP1 is the FP1 compare of a walking load, in the cycle after c2 and
+  -- in place of its c3. LS_C3_AGAIN is the second c3 of a forward from FP1.
   load_state_t   : enum { LS_IDLE, LS_D0, LS_D1, LS_D2, LS_QUEUED,
-                          LS_C1, LS_C2, LS_C3, LS_C4, LS_DONE,
-                          LS_COMMITTED };
+                          LS_C1, LS_C2, LS_FP1, LS_C3, LS_C3_AGAIN, LS_C4,
+                          LS_DONE, LS_COMMITTED };
+  match_t        : enum { MATCH_NONE, MATCH_FULL, MATCH_PARTIAL };
   load_wait_t    : enum { WAIT_NONE, WAIT_L1, WAIT_STORE };
 
   store_entry_t  : record
@@ -79,6 +89,7 @@ type
                      state     : load_state_t;
                      vector    : array [store_t] of boolean;
                      fp        : store_opt_t;
+                     fp1       : store_opt_t;
                      row       : array [store_t] of boolean;
                      addr      : boolean;
                      wait      : load_wait_t;
@@ -119,6 +130,7 @@ var
   filt           : array [thread_t] of array [bucket_t] of count_t;
   request        : load_opt_t;
   dispatch_hold  : boolean;
+  train_wait     : train_count_t;
   drain_c1       : drain_req_t;
   drain_c2       : drain_req_t;
 
@@ -140,6 +152,16 @@ var
 -- -----------------------------------------------------------------------------
 -- Program and age
 -- -----------------------------------------------------------------------------
+
+-- bit i of a vector or L1 answer
+function has_bit(v : 0..7; i : 0..2) : boolean;
+begin
+  switch i
+    case 0: return v % 2 = 1;
+    case 1: return (v / 2) % 2 = 1;
+  endswitch;
+  return v / 4 = 1;
+end;
 
 -- loads belong to thread 0
 function ld_thread(l : load_t) : thread_t;
@@ -198,8 +220,15 @@ end;
 
 function ld_issued_state(l : load_t) : boolean;
 begin
-  return ld[l].state = LS_C1 | ld[l].state = LS_C2 | ld[l].state = LS_C3
+  return ld[l].state = LS_C1 | ld[l].state = LS_C2 | ld[l].state = LS_FP1
+       | ld[l].state = LS_C3 | ld[l].state = LS_C3_AGAIN
        | ld[l].state = LS_C4 | ld[l].state = LS_DONE;
+end;
+
+-- c0 up to the compare that decides: a search leaves a recheck mark
+function ld_mark_window(l : load_t) : boolean;
+begin
+  return ld[l].state = LS_C1 | ld[l].state = LS_C2 | ld[l].state = LS_FP1;
 end;
 
 -- selected this cycle (c0)
@@ -211,13 +240,94 @@ end;
 
 function ld_bound(l : load_t) : boolean;
 begin
-  return ld[l].state = LS_C4 | ld[l].state = LS_DONE
-       | ld[l].state = LS_COMMITTED;
+  return ld[l].state = LS_C3_AGAIN | ld[l].state = LS_C4
+       | ld[l].state = LS_DONE | ld[l].state = LS_COMMITTED;
 end;
 
 function ld_in_flight(l : load_t) : boolean;
 begin
   return ld[l].state != LS_IDLE & ld[l].state != LS_COMMITTED;
+end;
+
+-- youngest of two recheck mark tags
+function youngest_tag(a : store_opt_t; b : store_opt_t) : store_opt_t;
+begin
+  if a = NO_STORE then
+    return b;
+  endif;
+  if b != NO_STORE then
+    if st_older_st(a, b) then
+      return b;
+    endif;
+  endif;
+  return a;
+end;
+
+-- one SQ entry read through a one-hot, one address compare
+function fwd_match(x : load_t; f : store_opt_t) : match_t;
+begin
+  if f = NO_STORE then
+    return MATCH_NONE;
+  endif;
+  if !(st_valid(f) & st_thread[f] = ld_thread(x) & st_older_ld(f, x)
+       & st_complete(f) & st_word[f] = ld_word[x]) then
+    return MATCH_NONE;
+  endif;
+  if covers(f, 0) & covers(f, 1) then
+    return MATCH_FULL;
+  endif;
+  return MATCH_PARTIAL;
+end;
+
+-- a load in c2 whose FP store is completed, of its thread and writes none
+-- of its bytes compares its FP1 store in the next cycle
+function walks(x : load_t) : boolean;
+var f : store_opt_t;
+begin
+  f := ld[x].fp;
+  if ld[x].fp1 = NO_STORE | f = NO_STORE then
+    return false;
+  endif;
+  return st_valid(f) & st_thread[f] = ld_thread(x) & st_complete(f)
+       & st_word[f] != ld_word[x];
+end;
+
+-- store a load waits for at its deciding compare, f being the store it
+-- forwarded from in full (searched-store filter)
+function filter_target(x : load_t; f : store_opt_t) : store_opt_t;
+var target : store_opt_t;
+begin
+  target := NO_STORE;
+  if ld[x].filt_hit then
+    for y : store_t do
+      if st_older_ld(y, x) & st_valid(y) & st[y].searched then
+        if target = NO_STORE then
+          target := y;
+        elsif st_older_st(target, y) then
+          target := y;
+        endif;
+      endif;
+    endfor;
+    if f != NO_STORE then
+      if !st[f].searched | ld[x].filt_one then
+        target := NO_STORE;
+      endif;
+    endif;
+  endif;
+  return target;
+end;
+
+-- the L1 response of this cycle decides the load's value
+function l1_decides(x : load_t) : boolean;
+begin
+  if ld[x].state = LS_C3 then
+    return ld[x].fwd = NO_STORE;
+  endif;
+  if ld[x].state = LS_FP1 then
+    return fwd_match(x, ld[x].fp1) = MATCH_NONE
+         & filter_target(x, NO_STORE) = NO_STORE;
+  endif;
+  return false;
 end;
 
 -- oldest store of thread t not yet searched before commit
@@ -362,15 +472,24 @@ begin
        & (forall l : load_t do ld[l].state = LS_COMMITTED end);
 end;
 
+function searched_count(t : thread_t; b : bucket_t) : count_t;
+var n : count_t;
+begin
+  n := 0;
+  for s : store_t do
+    if st_thread[s] = t & st_valid(s) & st[s].searched
+       & bucket(st_word[s]) = b then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
 function filter_consistent() : boolean;
 begin
   return forall t := 0 to THREADS - 1 do
            forall b : bucket_t do
-             filt[t][b]
-             = (st_thread[0] = t & st_valid(0) & st[0].searched
-                & bucket(st_word[0]) = b ? 1 : 0)
-             + (st_thread[1] = t & st_valid(1) & st[1].searched
-                & bucket(st_word[1]) = b ? 1 : 0)
+             filt[t][b] = searched_count(t, b)
            end
          end;
 end;
@@ -402,18 +521,39 @@ end;
 -- With two threads, thread 0 runs S0 L0 L1 (programs 0 and 1) or L0 S0 L1
 -- (2 and 3), and thread 1's store S1 is dispatched first (even programs) or
 -- last (odd programs). All four ops go to word A.
+-- The walk programs run S0 S1 S2 L0 in one thread, word A unless noted.
+--   0  S2 to word B       S1 lies between FP1 S0 and FP S2
+--   1  S1 to word B       S2 lies after FP1 S0 and FP S1
+--   2  S1 writes the low half only, S2 to word B
 procedure set_program(p : program_t);
 var k : 0..3;
 begin
-  st_word[0] := WORD_A;
-  st_word[1] := WORD_A;
-  ld_word[0] := WORD_A;
-  ld_word[1] := WORD_A;
-  st_low[0] := false;
-  st_low[1] := false;
-  st_thread[0] := 0;
-  st_thread[1] := (THREADS = 1 ? 0 : 1);
-  if THREADS = 1 then
+  for s : store_t do
+    st_word[s] := WORD_A;
+    st_low[s] := false;
+    st_thread[s] := 0;
+  endfor;
+  for l : load_t do
+    ld_word[l] := WORD_A;
+  endfor;
+  if THREADS = 2 then
+    st_thread[1] := 1;
+  endif;
+  if WALK_PROGRAMS then
+    for s : store_t do
+      st_pos[s] := s;
+    endfor;
+    ld_pos[0] := STORES;
+    switch p
+      case 1:
+        st_word[1] := WORD_B;
+      case 2:
+        st_low[1] := true;
+        st_word[STORES - 1] := WORD_B;
+      else
+        st_word[STORES - 1] := WORD_B;
+    endswitch;
+  elsif THREADS = 1 then
     switch p
       case 1, 3:
         st_pos[0] := 0; st_pos[1] := 1; ld_pos[0] := 2; ld_pos[1] := 3;
@@ -471,6 +611,7 @@ ruleset program : program_t do
     endfor;
     request := NO_LOAD;
     dispatch_hold := false;
+    train_wait := 0;
     undefine drain_c1;
     drain_c1.valid := false;
     undefine drain_c2;
@@ -524,7 +665,7 @@ begin
     return true;
   endif;
   first := dispatch_first();
-  if dispatch_hold | first = NO_POS | first + n > OPS then
+  if dispatch_hold | train_wait > 0 | first = NO_POS | first + n > OPS then
     return false;
   endif;
   loads := 0;
@@ -582,43 +723,56 @@ begin
   if l = NO_LOAD then
     return v = 0;
   endif;
-  return (v % 2 = 0 | st_older_ld(0, l)) & (v / 2 = 0 | st_older_ld(1, l));
+  return forall s : store_t do !has_bit(v, s) | st_older_ld(s, l) end;
+end;
+
+-- operand choices by number
+function operand_load(e : operand_t) : load_opt_t;
+begin
+  if e >= 1 & e <= LOADS then
+    return e - 1;
+  endif;
+  return NO_LOAD;
+end;
+
+function operand_store_addr(e : operand_t) : store_opt_t;
+begin
+  if e > LOADS & e <= LOADS + STORES then
+    return e - LOADS - 1;
+  endif;
+  return NO_STORE;
+end;
+
+function operand_store_data(e : operand_t) : store_opt_t;
+begin
+  if e > LOADS + STORES then
+    return e - LOADS - STORES - 1;
+  endif;
+  return NO_STORE;
 end;
 
 function operand_ok(e : operand_t) : boolean;
+var l : load_opt_t;
+    s : store_opt_t;
 begin
-  switch e
-    case OPD_NONE:
-      return true;
-    case OPD_LOAD_ADDR0:
-      return (ld[0].state = LS_D2 | ld[0].state = LS_QUEUED) & !ld[0].addr;
-    case OPD_LOAD_ADDR1:
-      return (ld[1].state = LS_D2 | ld[1].state = LS_QUEUED) & !ld[1].addr;
-    case OPD_STORE_ADDR0:
-      return st[0].state = SS_QUEUED & !st[0].addr;
-    case OPD_STORE_ADDR1:
-      return st[1].state = SS_QUEUED & !st[1].addr;
-    case OPD_STORE_DATA0:
-      return st[0].state = SS_QUEUED & !st[0].data;
-    case OPD_STORE_DATA1:
-      return st[1].state = SS_QUEUED & !st[1].data;
-  endswitch;
-  return false;
+  if e = 0 then
+    return true;
+  endif;
+  l := operand_load(e);
+  if l != NO_LOAD then
+    return (ld[l].state = LS_D2 | ld[l].state = LS_QUEUED) & !ld[l].addr;
+  endif;
+  s := operand_store_addr(e);
+  if s != NO_STORE then
+    return st[s].state = SS_QUEUED & !st[s].addr;
+  endif;
+  s := operand_store_data(e);
+  return st[s].state = SS_QUEUED & !st[s].data;
 end;
 
 function l1_ok(a : l1_answer_t) : boolean;
-var miss0 : boolean;
-    miss1 : boolean;
 begin
-  miss0 := ld[0].state = LS_C3 & ld[0].fwd = NO_STORE;
-  miss1 := ld[1].state = LS_C3 & ld[1].fwd = NO_STORE;
-  switch a
-    case L1_HIT:       return true;
-    case L1_MISS0:     return miss0;
-    case L1_MISS1:     return miss1;
-    case L1_MISS_BOTH: return miss0 & miss1;
-  endswitch;
-  return false;
+  return forall x : load_t do !has_bit(a, x) | l1_decides(x) end;
 end;
 
 function drain_ok(a : drain_act_t; t : thread_t) : boolean;
@@ -633,6 +787,78 @@ begin
   endif;
   -- refuse-until-resent
   return armed[t] = NO_STORE | armed[t] = s | a = DRAIN_REFUSE;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Compare that decides
+-- -----------------------------------------------------------------------------
+
+-- The FP compare in c2, or the FP1 compare of a walking load, fixes the
+-- forward outcome, resolves the recheck marks and decides the filter wait.
+-- A walking load takes its L1 response in the cycle of its FP1 compare.
+procedure decide(x        : load_t;
+                 f        : store_opt_t;
+                 held     : store_opt_t;
+                 searched : store_opt_t;
+                 walked   : boolean;
+                 missed   : boolean;
+                 var flagged : boolean);
+var match  : match_t;
+    mark   : store_opt_t;
+    target : store_opt_t;
+begin
+  match := fwd_match(x, f);
+  if match = MATCH_FULL then
+    assert st_thread[f] = ld_thread(x) "data moved between threads";
+    for h : half_t do
+      ld[x].value[h] := f;
+    endfor;
+    ld[x].fwd := f;
+  else
+    ld[x].fwd := NO_STORE;
+  endif;
+
+  -- recheck mark, including one left by a search this cycle. A wait for a
+  -- partly overlapping store fixes no value, so it is not flagged.
+  mark := youngest_tag(held, searched);
+  if mark != NO_STORE & match != MATCH_PARTIAL then
+    if match != MATCH_FULL then
+      flagged := true;
+    elsif !at_least(f, mark) then
+      flagged := true;
+    endif;
+  endif;
+  ld[x].mark := NO_STORE;
+
+  -- searched-store filter: wait for the searched older stores
+  target := filter_target(x, (match = MATCH_FULL ? f : NO_STORE));
+
+  if match = MATCH_PARTIAL then
+    ld[x].state := LS_QUEUED;
+    ld[x].wait := WAIT_STORE;
+    ld[x].wait_on := f;
+    undefine ld[x].fwd;
+    undefine ld[x].value;
+  elsif target != NO_STORE then
+    ld[x].state := LS_QUEUED;
+    ld[x].wait := WAIT_STORE;
+    ld[x].wait_on := target;
+    undefine ld[x].fwd;
+    undefine ld[x].value;
+  elsif !walked then
+    ld[x].state := LS_C3;
+  elsif match = MATCH_FULL then
+    ld[x].state := LS_C3_AGAIN;
+  elsif missed then
+    ld[x].state := LS_QUEUED;
+    ld[x].wait := WAIT_L1;
+    undefine ld[x].fwd;
+    undefine ld[x].value;
+  else
+    ld[x].state := LS_C4;
+  endif;
+  undefine ld[x].filt_hit;
+  undefine ld[x].filt_one;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -674,7 +900,7 @@ do
     latched
     & (drain = DRAIN_NONE -> drain_thread = 0)
     & (wake = NO_LOAD | (ld[wake].state = LS_QUEUED & ld[wake].wait = WAIT_L1))
-    & (l1_answer = L1_HIT | l1_ok(l1_answer))
+    & l1_ok(l1_answer)
     & (drain = DRAIN_NONE | drain_ok(drain, drain_thread))
     & (search_set % 2 = 0 | search_ready(0))
     & (search_set / 2 = 0 | search_ready(1))
@@ -694,11 +920,6 @@ do
     complete_end : array [store_t] of boolean;
     send_store   : store_opt_t;
     new_drain    : drain_req_t;
-    fp           : store_opt_t;
-    mark         : store_opt_t;
-    target       : store_opt_t;
-    forwarded    : boolean;
-    partial      : boolean;
     commits      : 0..2;
     store_commits: 0..1;
     blocked      : boolean;
@@ -760,13 +981,9 @@ do
             assert ld[x].state != LS_COMMITTED
               "load committed before an older store was searched";
             if issued[x] then
-              if selected[x] | ld[x].state = LS_C1 | ld[x].state = LS_C2 then
-                -- c0 to c2: recheck mark, youngest tag kept
-                if new_mark[x] = NO_STORE then
-                  new_mark[x] := y;
-                elsif st_older_st(new_mark[x], y) then
-                  new_mark[x] := y;
-                endif;
+              if selected[x] | ld_mark_window(x) then
+                -- c0 to the deciding compare: recheck mark, youngest kept
+                new_mark[x] := youngest_tag(new_mark[x], y);
               elsif ld[x].fwd = NO_STORE then
                 new_flag[x] := true;
               elsif st_older_st(ld[x].fwd, y) then
@@ -871,101 +1088,28 @@ do
           endfor;
           ld[x].filt_hit := filt[ld_thread(x)][bucket(ld_word[x])] > 0;
           ld[x].filt_one := filt[ld_thread(x)][bucket(ld_word[x])] = 1;
-          if new_mark[x] != NO_STORE then
-            if ld[x].mark = NO_STORE then
-              ld[x].mark := new_mark[x];
-            elsif st_older_st(ld[x].mark, new_mark[x]) then
-              ld[x].mark := new_mark[x];
-            endif;
-          endif;
+          ld[x].mark := youngest_tag(ld[x].mark, new_mark[x]);
           ld[x].state := LS_C2;
 
         case LS_C2:
           -- one SQ entry read through the FP, one compare
-          fp := ld[x].fp;
-          forwarded := false;
-          partial := false;
-          if fp != NO_STORE then
-            if st_valid(fp) & st_thread[fp] = ld_thread(x) & st_older_ld(fp, x)
-               & st_complete(fp) & st_word[fp] = ld_word[x] then
-              if covers(fp, 0) & covers(fp, 1) then
-                forwarded := true;
-              else
-                partial := true;
-              endif;
-            endif;
-          endif;
-          if forwarded then
-            assert st_thread[fp] = ld_thread(x) "data moved between threads";
-            for h : half_t do
-              ld[x].value[h] := fp;
-            endfor;
-            ld[x].fwd := fp;
+          if walks(x) then
+            -- no outcome yet, the marks wait for the FP1 compare
+            ld[x].mark := youngest_tag(ld[x].mark, new_mark[x]);
+            ld[x].state := LS_FP1;
           else
-            ld[x].fwd := NO_STORE;
+            decide(x, ld[x].fp, ld[x].mark, new_mark[x], false, false,
+                   new_flag[x]);
           endif;
 
-          -- recheck mark, including one left by a search this cycle
-          mark := ld[x].mark;
-          if new_mark[x] != NO_STORE then
-            if mark = NO_STORE then
-              mark := new_mark[x];
-            elsif st_older_st(mark, new_mark[x]) then
-              mark := new_mark[x];
-            endif;
-          endif;
-          if mark != NO_STORE then
-            if !forwarded then
-              new_flag[x] := true;
-            elsif !at_least(fp, mark) then
-              new_flag[x] := true;
-            endif;
-          endif;
-          ld[x].mark := NO_STORE;
-
-          -- searched-store filter: wait for the searched older stores
-          target := NO_STORE;
-          if ld[x].filt_hit then
-            for y : store_t do
-              if st_older_ld(y, x) & st_valid(y) & st[y].searched then
-                if target = NO_STORE then
-                  target := y;
-                elsif st_older_st(target, y) then
-                  target := y;
-                endif;
-              endif;
-            endfor;
-            if forwarded then
-              if !st[fp].searched | ld[x].filt_one then
-                target := NO_STORE;
-              endif;
-            endif;
-          endif;
-
-          if partial then
-            ld[x].state := LS_QUEUED;
-            ld[x].wait := WAIT_STORE;
-            ld[x].wait_on := fp;
-            undefine ld[x].fwd;
-            undefine ld[x].value;
-          elsif target != NO_STORE then
-            ld[x].state := LS_QUEUED;
-            ld[x].wait := WAIT_STORE;
-            ld[x].wait_on := target;
-            undefine ld[x].fwd;
-            undefine ld[x].value;
-          else
-            ld[x].state := LS_C3;
-          endif;
-          undefine ld[x].filt_hit;
-          undefine ld[x].filt_one;
+        case LS_FP1:
+          -- FP1 read through the same port, one compare, and the L1 response
+          decide(x, ld[x].fp1, ld[x].mark, new_mark[x], true,
+                 has_bit(l1_answer, x), new_flag[x]);
 
         case LS_C3:
           -- L1 response, bind
-          if ld[x].fwd = NO_STORE
-             & (l1_answer = L1_MISS_BOTH
-                | (x = 0 & l1_answer = L1_MISS0)
-                | (x = 1 & l1_answer = L1_MISS1)) then
+          if ld[x].fwd = NO_STORE & has_bit(l1_answer, x) then
             ld[x].state := LS_QUEUED;
             ld[x].wait := WAIT_L1;
             undefine ld[x].fwd;
@@ -974,8 +1118,14 @@ do
             ld[x].state := LS_C4;
           endif;
 
+        case LS_C3_AGAIN:
+          ld[x].state := LS_C4;
+
         case LS_C4:
+          -- bound, never issued again without a flush
           ld[x].state := LS_DONE;
+          undefine ld[x].fp;
+          undefine ld[x].fp1;
 
         else
       endswitch;
@@ -999,15 +1149,19 @@ do
     endfor;
 
     -- operands
-    switch in_operand
-      case OPD_LOAD_ADDR0:  ld[0].addr := true;
-      case OPD_LOAD_ADDR1:  ld[1].addr := true;
-      case OPD_STORE_ADDR0: st[0].addr := true; st[0].resolve := true;
-      case OPD_STORE_ADDR1: st[1].addr := true; st[1].resolve := true;
-      case OPD_STORE_DATA0: st[0].data := true;
-      case OPD_STORE_DATA1: st[1].data := true;
-      else
-    endswitch;
+    l := operand_load(in_operand);
+    if l != NO_LOAD then
+      ld[l].addr := true;
+    endif;
+    s := operand_store_addr(in_operand);
+    if s != NO_STORE then
+      st[s].addr := true;
+      st[s].resolve := true;
+    endif;
+    s := operand_store_data(in_operand);
+    if s != NO_STORE then
+      st[s].data := true;
+    endif;
 
     -- LSM column clear, a pulse in the cycle the store completes
     for y : store_t do
@@ -1028,14 +1182,20 @@ do
         case LS_D0:
           ld[x].state := LS_D1;
         case LS_D1:
-          -- FP: youngest predicted store still in the SQ
+          -- FP: youngest predicted store still in the SQ, FP1 the next older
           ld[x].fp := NO_STORE;
+          ld[x].fp1 := NO_STORE;
           for y : store_t do
             if ld[x].vector[y] & st_valid(y) then
               if ld[x].fp = NO_STORE then
                 ld[x].fp := y;
               elsif st_older_st(ld[x].fp, y) then
+                ld[x].fp1 := ld[x].fp;
                 ld[x].fp := y;
+              elsif ld[x].fp1 = NO_STORE then
+                ld[x].fp1 := y;
+              elsif st_older_st(ld[x].fp1, y) then
+                ld[x].fp1 := y;
               endif;
             endif;
           endfor;
@@ -1046,6 +1206,15 @@ do
             ld[x].row[y] := ld[x].vector[y] & st_valid(y) & !complete_end[y]
                             & !freed[y];
           endfor;
+          -- No walk when FP1 has left the SQ. FP1 is also dropped when the
+          -- FP store is at the load's word, because such a load never
+          -- compares it, to keep idle state out of the model.
+          if ld[x].fp1 != NO_STORE then
+            if !st_valid(ld[x].fp1) | freed[ld[x].fp1]
+               | st_word[ld[x].fp] = ld_word[x] then
+              ld[x].fp1 := NO_STORE;
+            endif;
+          endif;
           undefine ld[x].vector;
           ld[x].state := LS_QUEUED;
         else
@@ -1186,6 +1355,14 @@ do
         endif;
       endif;
     endfor;
+    -- A new request pushes a training, and the thread's dispatch stays held
+    -- until the trainer has written both table copies.
+    if train_wait > 0 then
+      train_wait := train_wait - 1;
+    endif;
+    if oldest != NO_LOAD & oldest != request then
+      train_wait := TRAIN_CYCLES;
+    endif;
     request := oldest;
 
     -- new dispatch group
@@ -1209,8 +1386,9 @@ do
           else
             undefine ld[l];
             ld[l].state := LS_D0;
-            ld[l].vector[0] := in_vector % 2 = 1;
-            ld[l].vector[1] := in_vector / 2 = 1;
+            for y : store_t do
+              ld[l].vector[y] := has_bit(in_vector, y);
+            endfor;
             ld[l].addr := false;
             ld[l].wait := WAIT_NONE;
             ld[l].mark := NO_STORE;
@@ -1296,6 +1474,32 @@ cover "load waits on a partial overlap"
 
 cover "recheck mark in c2"
   exists x : load_t do ld[x].state = LS_C2 & ld[x].mark != NO_STORE end;
+
+cover "load compares its FP1 store"
+  THREADS = 2 | exists x : load_t do ld[x].state = LS_FP1 end;
+
+cover "load forwarded from FP1"
+  THREADS = 2 | exists x : load_t do ld[x].state = LS_C3_AGAIN end;
+
+cover "forward from FP1 with the mark of its own search"
+  THREADS = 2 | exists x : load_t do
+    ld[x].state = LS_FP1 & ld[x].mark != NO_STORE & ld[x].mark = ld[x].fp1
+    & fwd_match(x, ld[x].fp1) = MATCH_FULL
+  end;
+
+cover "forward from FP1 with the mark of a younger store"
+  !WALK_PROGRAMS | exists x : load_t do
+    ld[x].state = LS_FP1 & ld[x].mark != NO_STORE
+    & fwd_match(x, ld[x].fp1) = MATCH_FULL & !at_least(ld[x].fp1, ld[x].mark)
+  end;
+
+cover "FP1 store partly overlaps"
+  !WALK_PROGRAMS | exists x : load_t do
+    ld[x].state = LS_FP1 & fwd_match(x, ld[x].fp1) = MATCH_PARTIAL
+  end;
+
+cover "dispatch held for a training"
+  train_wait > 0 & dispatch_first() != NO_POS;
 
 cover "ordering-flush request"
   request != NO_LOAD;
