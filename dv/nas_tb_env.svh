@@ -5,6 +5,7 @@
   typedef class nas_directed;
   typedef class nas_threads;
   typedef class nas_walk;
+  typedef class nas_model_cases;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -29,6 +30,8 @@
     bit                threads_test;
     nas_walk           walk;
     bit                walk_test;
+    nas_model_cases    cases;
+    bit                cases_test;
     int                seed;
     bit                finished;
 
@@ -81,6 +84,7 @@
       dir   = new(this);
       thr   = new(this);
       walk  = new(this);
+      cases = new(this);
     endfunction
 
     // =========================================================================
@@ -564,6 +568,9 @@
           end else if (walk.handles(test)) begin
             walk_test = 1'b1;
             walk.setup(test);
+          end else if (cases.handles(test)) begin
+            cases_test = 1'b1;
+            cases.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -626,6 +633,7 @@
           if (directed) dir.build();
           else if (threads_test) thr.build();
           else if (walk_test) walk.build();
+          else if (cases_test) cases.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -788,6 +796,7 @@
       if (directed) dir.early();
       if (threads_test) thr.early();
       if (walk_test) walk.early();
+      if (cases_test) cases.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -803,6 +812,7 @@
       if (directed) dir.sample();
       if (threads_test) thr.sample();
       if (walk_test) walk.sample();
+      if (cases_test) cases.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -946,6 +956,7 @@
       if (directed && !dir.finished) return 1'b0;
       if (threads_test && !thr.finished) return 1'b0;
       if (walk_test && !walk.finished) return 1'b0;
+      if (cases_test && !cases.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1134,6 +1145,7 @@
       if (directed) dir.requirements();
       if (threads_test) thr.requirements();
       if (walk_test) walk.requirements();
+      if (cases_test) cases.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 
