@@ -15,8 +15,11 @@ is compiled with ``gcc -O2 -mcx16``. ``make model`` builds and runs them (the
 rules are in ``model/model.mk`` and work alone with
 ``make -f model/model.mk model`` from the repository root). The target fails
 when a model reports an error, when a run passes 300 s, or when the checker or
-compiler is missing. Build products go to ``$(BUILD_DIR)/model``
-(``build/model`` under the repository unless ``BUILD_DIR`` is set).
+compiler is missing. Build products go to ``$(BUILD_DIR)/model``, where
+``BUILD_DIR`` defaults to the ``BUILD`` folder of the top Makefile
+(``build``). The checker's thread count is fixed when its C is generated and
+is taken from ``MODEL_THREADS``, by default the number of cores that make may
+use (``nproc``, which follows ``taskset``).
 
 The files are listed below.
 
@@ -27,9 +30,9 @@ File                            Contents
                                 and a second core: loads, fills, drains,
                                 invalidations, LR/SC reservation
 ``model/ordering_pipe.m``       Dispatch, scheduling matrix, load pipe c0 to
-                                c4, resolution and pre-commit searches,
-                                searched-store filter, drain, commit and flush,
-                                cycle by cycle
+                                c4 with the forwarding walk, resolution and
+                                pre-commit searches, searched-store filter,
+                                drain, commit and flush, cycle by cycle
 ``model/model.mk``              Make rules for the runs of Sections 5 and 7
 ``model/run_model.sh``          Runs one checker binary with a time limit and
                                 judges its log
@@ -140,6 +143,20 @@ With ``THREADS = 2`` thread 0 runs S0 L0 L1 or L0 S0 L1 and thread 1 runs S1,
 dispatched first or last, which gives four programs. All ops go to word A.
 ``FILTER_ALIAS`` (default ``true``) puts A and B in one filter bucket.
 
+With ``WALK_PROGRAMS = true`` the model holds three stores S0, S1 and S2 and
+one load L0 of one thread instead, in the three programs below. The load's
+vector can name any two of the stores, so each program has walks in which the
+third store writes the load's word and lies between the two predicted stores
+or after them.
+
+=======  ===============  ======================================================
+Program  Order            Operands (word A unless noted)
+=======  ===============  ======================================================
+0        S0 S1 S2 L0      S2 to word B
+1        S0 S1 S2 L0      S1 to word B
+2        S0 S1 S2 L0      S1 writes the low half, S2 to word B
+=======  ===============  ======================================================
+
 The pipeline follows the architecture cycle by cycle, as listed below.
 
 =============  =================================================================
@@ -147,19 +164,22 @@ Stage          Model
 =============  =================================================================
 D0             Allocation. The predictor vector is a free choice over the
                load's older stores of its thread.
-D1             FP is the youngest predicted store still in the SQ.
+D1             FP is the youngest predicted store still in the SQ, FP1 the
+               next older predicted store still in the SQ.
 D2             Row written from the vector, masked by valid and not completed.
-               A column clear in the same cycle wins.
+               A column clear in the same cycle wins. FP1 is cleared when its
+               store has left the SQ.
 Ready          Row empty, address written, no wait pending.
 c0             Selected, counted as issued.
 c1             L1 read of the word, filter count read.
 c2             One SQ entry read through the FP, one compare. Forward when the
                store is valid, same thread, older, completed, same word and
                covering the load. Partial overlap waits for that store's ack.
-               Recheck marks resolved. Filter wait decided.
+               Recheck marks resolved. Filter wait decided. A load whose FP
+               store writes none of its bytes walks instead (Section 3.2).
 c3             L1 answer: hit, or miss or replay (the load waits until a wake
                the checker chooses). Bound on a hit or a forward.
-c4             Writeback.
+c4             Writeback, four cycles after select.
 =============  =================================================================
 
 A store's address write is followed one cycle later by its resolution search.
@@ -172,8 +192,10 @@ at the load named by a pending ordering-flush request. Committed stores drain
 in order, pipelined, with the write at acceptance and the SQ entry freed at the
 ack two cycles later. A refused drain (miss or retry) arms the L1's
 refuse-until-resent state for its thread, and rule L5 marks the later drains in
-flight as stale. The ROB takes an ordering-flush
-request at once and flushes the load and every younger op of its thread.
+flight as stale. The ROB takes an ordering-flush request at once and flushes
+the load and every younger op of its thread. A new request starts a training,
+which holds dispatch of the thread for four cycles from the cycle in which the
+request is raised (``TRAIN_CYCLES``).
 
 With two threads, a drain accepted from one thread enters the coherence search
 of the other thread's loads in the acceptance cycle.
@@ -198,20 +220,78 @@ same-address loads read in coherence order
 Every op commits and every store drains             liveness
 ==================================================  ============================
 
+Forwarding walk
+---------------
+
+A load whose FP1 is set walks when its FP store is valid, of its thread,
+completed and at another word. Its c2 then gives no outcome, and in the next
+cycle the same compare is made with the FP1 store, together with the L1
+answer of that cycle. The cycles of a walking load selected in cycle t are
+listed below.
+
+=====  =========================================================================
+Cycle  Model
+=====  =========================================================================
+t      Select, counted as issued. A search leaves a recheck mark.
+t+1    c1: L1 read of the word, filter count read.
+t+2    FP compare, no outcome. Marks of this cycle and earlier are kept.
+t+3    FP1 compare and L1 answer. A full match forwards, a partial match
+       waits for the FP1 store's ack, otherwise the L1 answer decides as in
+       c3. Marks, including one left by a search in this cycle, are resolved
+       against the outcome, and the filter wait is decided.
+t+4    Writeback of the L1 value, or a second c3 of a forward from FP1,
+       which is bound from this cycle.
+t+5    Writeback of a forward from FP1.
+=====  =========================================================================
+
+Covers require that a load compares its FP1 store, forwards from it, forwards
+from it while holding the mark of FP1's own search (the case of the design
+review's row W3), and, in the walk programs, forwards from it while holding
+the mark of a younger store, and meets an FP1 store that writes only the low
+half. A further cover requires a dispatch held for a training.
+
 What it leaves out
 ------------------
 
-The model leaves out predictor training and the epoch clear (the vector is a
+The model leaves out the predictor table and the epoch clear (the vector is a
 free choice at every dispatch, which includes every trained or cleared
-content), AMOs, LR/SC, fences, traps, L1 invalidations and MSHR ids (the L1
+content). Training appears only as the four-cycle dispatch hold that follows
+each new ordering-flush request. A training that is dropped, which ends the
+hold sooner, and one that waits behind the other thread's training are not
+modelled, because every load of the model belongs to thread 0. The model also
+leaves out AMOs, LR/SC, fences, traps, L1 invalidations and MSHR ids (the L1
 message model covers them), and register access. Each load owns one pipe, so
-the oldest-ready select and the thread round robin are not exercised.
-Dispatch is as fast as allowed, with at most one load in a group. At most one
-operand (load address, store address or store data) is written per cycle. A
-flush takes effect at the end of the cycle it is taken, with dispatch held for
-one cycle, instead of through the registered flush. Drain miss and retry are
-one refusal followed by a resend at any later cycle. Queue entries are fixed
-per op, so free lists, wrap bits and entry reuse are not modelled.
+the oldest-ready select and the thread round robin are not exercised, and
+neither is the skip of the select after a walking load's select, which keeps
+its pipe's c1 empty for the FP1 compare. One compare per pipe and cycle holds
+by construction. Dispatch is as fast as allowed, with at most one load in a
+group. At most one operand (load address, store address or store data) is
+written per cycle. A flush takes effect at the end of the cycle it is taken,
+with dispatch held for one cycle, instead of through the registered flush.
+Drain miss and retry are one refusal followed by a resend at any later cycle.
+Queue entries are fixed per op, so free lists, wrap bits and entry reuse are
+not modelled.
+
+Loads are 8 bytes wide, so a store that writes none of the load's bytes is
+always at the other word. With ``FILTER_ALIAS`` a store to the other word
+and one to other bytes of the load's word act the same in every rule of the
+model (search overlap, filter bucket and compare), so the case is not
+modelled apart. FP1 is cleared at D2 also when the FP store is at the load's
+word, and FP and FP1 are undefined once the load is bound, because a load in
+either state never compares them again. This removes idle state only.
+
+The walk programs hold one load, so two loads never walk against three
+stores, and the six programs walk with two stores only (programs 3 and 5).
+The two-thread programs do not walk, because thread 0 has one store there.
+``MISPREDICT_FLUSH`` runs with the six programs only.
+
+The dispatch hold of a training is fixed at four cycles to keep the base run
+within its limit. With a hold of any length from one cycle on, ended at a
+cycle chosen by the checker, the base run reached 1,210,771 states and took
+303 s on two cores, past the 300 s limit. That variant is not kept, and its
+figures come from its checker binary run directly under ``taskset -c 0,1``,
+not from a make target. With the fixed hold the base run has 1,114,958 states
+(Section 7).
 
 Flushes at any uncommitted op (branch mispredictions) are enabled by
 ``MISPREDICT_FLUSH``. They are off in ``make model`` because that run takes
@@ -286,8 +366,9 @@ O4    At c2 a load waits on the filter when the count read at c1 was
 O5    The filter count is raised at the end of the pre-commit search cycle and
       lowered in the cycle of the drain ack or of the flush that removes the
       store.
-O6    A partial overlap with the FP store waits for that store's ack, and a
-      recheck mark on such a load becomes a flag.
+O6    A partial overlap with the FP store waits for that store's ack. The
+      wait fixes no value, so a recheck mark on such a load does not become
+      a flag.
 O7    The ordering-flush request is registered from the flags, names the
       oldest flagged load, and may move to an older load while pending. The
       ROB blocks commit of that load and younger ones from the first cycle the
@@ -296,7 +377,38 @@ O8    The coherence search for a drain write of the other thread uses the
       load states of the acceptance cycle, whatever the answer of the drain.
 O9    The LSM column clear is a pulse in the cycle a store completes, and it
       also masks the row written in that cycle.
+O10   A walking load takes its L1 answer in the cycle of its FP1 compare, and
+      its outcome (forward, wait for a partial FP1 store, filter wait, miss
+      or the L1 value) is fixed in that cycle. A partial FP1 store is waited
+      for as in O6, whatever the L1 answer.
+O11   The recheck marks of a walking load are kept through c2 and resolved at
+      its FP1 compare, together with a mark left by a search in that cycle
+      (as O2 does at c2). A forward from FP1 covers marks of FP1 and of older
+      stores only. A search after the FP1 compare judges the load by its
+      saved forwarding-store tag, which names FP1 after a forward from it.
+O12   The filter wait of a walking load is decided at its FP1 compare, with
+      the count read in c1. The full-forward exemption of a forward from FP1
+      uses FP1's searched state in that cycle, and the wait is for the ack of
+      the youngest older store searched by that cycle.
+O13   A forward from FP1 is bound from the cycle after the FP1 compare, so
+      the coherence search counts it as bound from there.
+O14   Each new ordering-flush request, and each move of the request to an
+      older load, starts a training, which holds dispatch of the thread for
+      four cycles from the cycle in which the request is raised. The request
+      itself does not wait for the training (O7).
 ====  ==========================================================================
+
+Rules O6 and O10 to O14 were settled with the forwarding walk. O6 first made
+a recheck mark on a load waiting for a partly overlapping store a flag. The
+microarchitecture now reports such a wait as a forward from the store just
+before the load's store tail, so no mark flags it, and the model follows. O10
+and O13 are what the microarchitecture gives for the walk. O11 and the four
+cycles of O14 follow the microarchitecture too. The plan leaves open which
+store a walking load's filter wait names, and the model takes the stores
+searched by the FP1 compare (O12). A wait for a younger searched store only
+lasts longer, and every store searched after the load's c1 also searches the
+load, so the choice is safe either way. Whether a dropped training ends the
+hold early is also open, and the model does not drop trainings.
 
 Findings
 ========
@@ -322,43 +434,61 @@ response could not know which later drains to retry.
 Ordering pipe model
 -------------------
 
-The model finds no error in the rules of Section 4.2. To show that its checks
-can fail, ``make -f model/model.mk model-alternatives`` runs copies of the
-models with one rule changed (deliberate test changes made by
-``model/alternative_rules.py``, never part of the models) and requires each
-result below. The copies are built as ``alt_l1_NAME`` from the L1 message
-model and ``alt_pipe_NAME`` from the ordering pipe model.
+The model finds no error in the rules of Section 4.2, with the forwarding
+walk, in the six programs (1,114,958 states, 214 s), the two-thread programs
+(596,692 states, 185 s) and the walk programs (502,753 states, 106 s), each
+measured on two cores by ``make model`` (Section 7). No counterexample of the
+walk rules was found, so none of them needed a change of the plan or the
+microarchitecture. The case
+of the design review's row W3, a forward from FP1 holding the mark of FP1's
+own search, is reached and passes without a flag.
 
-=========================  =======  ====================  =========  =====  ====
-Copy                       Rule     Result                States     Time   Test
-=========================  =======  ====================  =========  =====  ====
-``stale_marks_off``        L5       duplicate ack         9,423      0 s    T2
-``mark_late``              O2       wrong load value      28,351     0 s    T3
-``exempt_always``          O4       wrong load value      174,526    3 s    T4
-``no_filter``              O4       wrong load value      42,389     0 s    T5
-``no_precommit_search``    search   wrong load value      25,399     1 s    T6
-``no_coherence``           O8       loads out of order    187,625    4 s    T7
-``row_beats_clear``        O9       deadlock              366,363    64 s   T8
-``report_ignores_marks``   report   pass                  1,059,989  129 s  none
-``coherence_at_ack``       O8       pass                  544,790    112 s  none
-=========================  =======  ====================  =========  =====  ====
+To show that its checks can fail, ``make -f model/model.mk
+model-alternatives`` runs copies of the models with one rule changed
+(deliberate test changes made by ``model/alternative_rules.py``, never part of
+the models) and requires each result below. The copies are built as
+``alt_l1_NAME`` from the L1 message model and ``alt_pipe_NAME`` from the
+ordering pipe model. The figures are from one run of that target on 8 cores.
 
-In ``mark_late`` a mark left in c2 is resolved only at a later c2. In
-``exempt_always`` a full forward never waits on the filter. In ``no_filter`` no
-load waits on the filter. In ``no_precommit_search`` the pre-commit search
+==========================  ======  ===================  =========  =====  =====
+Copy                        Rule    Result               States     Time   Test
+==========================  ======  ===================  =========  =====  =====
+``stale_marks_off``         L5      duplicate ack        12,219     0 s    T2
+``mark_late``               O2      wrong load value     68,863     2 s    T3
+``exempt_always``           O4      wrong load value     208,655    6 s    T4
+``no_filter``               O4      wrong load value     139,949    4 s    T5
+``no_precommit_search``     search  wrong load value     56,093     1 s    T6
+``no_coherence``            O8      loads out of order   195,984    10 s   T7
+``row_beats_clear``         O9      deadlock             379,216    97 s   T8
+``report_ignores_marks``    report  pass                 1,160,686  178 s  none
+``coherence_at_ack``        O8      pass                 580,638    142 s  none
+``walk_mark_any``           O11     wrong load value     83,464     1 s    T9
+``walk_exempt_fp``          O12     wrong load value     91,207     1 s    T9
+``request_after_training``  O14     flagged load commit  144,186    1 s    T10
+==========================  ======  ===================  =========  =====  =====
+
+In ``mark_late`` a search in the cycle of the deciding compare leaves no mark.
+In ``exempt_always`` a full forward never waits on the filter. In ``no_filter``
+no load waits on the filter. In ``no_precommit_search`` the pre-commit search
 counts its store in the filter but flags no load. ``no_coherence`` and
 ``coherence_at_ack`` run with two threads, without the coherence search of
 drain writes and with it moved to the ack. ``row_beats_clear`` masks the row
-with the completion state at the start of the D2 cycle and runs program 1
-only. ``report_ignores_marks`` reports a store to the ROB without waiting for
-its recheck marks. The checker searches with several threads, so the trace it
-prints for a failing copy can differ from run to run. The tests of Section 6
-each describe one such trace.
+with the completion state at the start of the D2 cycle and runs program 1 only,
+with its covers made true because one program reaches few of them.
+``report_ignores_marks`` reports a store to the ROB without waiting for its
+recheck marks. ``walk_mark_any`` lets a forward from FP1 cover every mark, and
+``walk_exempt_fp`` applies the filter exemption of a forward from FP1 with the
+FP store's searched state. Both run the walk programs. In
+``request_after_training`` the ordering-flush request is raised only when its
+training has been written, as in the design review's row W4. The checker
+searches with several threads, so the trace it prints for a failing copy can
+differ from run to run. The tests of Section 6 each describe one such trace.
 
 The report does not need to wait for recheck marks with the latencies of the
-architecture. A marked load resolves its mark at c2, its flag becomes a
-request two cycles later, and the load cannot commit before the cycle after
-that. The wait is kept as margin. The coherence search gives the same result
+architecture. A marked load resolves its mark at c2, or at the FP1 compare a
+cycle later, and its request is valid two cycles after that. This is no later
+than the first cycle in which the load could commit, which O7 blocks. The wait
+is kept as margin. The coherence search gives the same result
 at acceptance and at the ack, because a load bound by the ack cycle made its L1
 read before acceptance. Rule O8 keeps it at acceptance so that it does not
 depend on the drain response latency.
@@ -482,29 +612,84 @@ Expected. L0's row holds only S1's bit, and L0 issues after S1 completes.
 Seen when the row write beats the column clear. L0 keeps S0's bit and never
 issues.
 
+T9, store of the load's word beside a walk
+------------------------------------------
+
+Stimulus. Walk program 0 (S0 A, S1 A, S2 B, L0 A), L0 predicted to depend on
+S0 and S2, so FP is S2 and FP1 is S0. S1 is named by no prediction. In the
+first trace S0 and S2 complete before L0 is selected in cycle 8, S1's address
+is written in cycle 9 and its data in cycle 10, and S1's resolution search
+in cycle 10 meets L0's FP compare. L0 forwards from S0 at its FP1 compare in
+cycle 11. In the second trace S0 and S1 are both searched and undrained, with
+a filter count of 2, when L0 reads the filter in c1, and S2 is completed but
+not yet searched. L0 again forwards from S0 at its FP1 compare.
+
+Expected. In the first trace S1's mark is younger than FP1, so L0 is flagged
+and re-executed by an ordering flush. In the second L0 waits for S1's ack. In
+both L0 commits S1's value.
+
+Seen when a forward from FP1 covers every mark, or when the filter exemption
+of a forward from FP1 uses the FP store's searched state. L0 commits S0's
+value.
+
+Test. ``walk_store_between`` (``make test``) teaches one load of each thread
+the two predicted stores, with the store named by no prediction either
+between them (part 0, as here) or after them (part 1, walk program 1), and
+switches training off. The address of the unnamed store then comes from six
+cycles before to twelve cycles after the load's operand, so that its searches
+fall before, inside and after the walk. The reference model checks the
+committed value. The test also requires that the first execution compared the
+second predicted store and that the load executed again, by an ordering flush
+or after a wait, and it needs at least four cases of each outcome in each
+part.
+
+T10, ordering-flush request after the training write
+----------------------------------------------------
+
+Stimulus. Program S0 L0 S1 L1, L1 predicted to depend on S0 only. L1 forwards
+from S0 in its c2, the cycle of S1's address write. S1's data arrives in the
+next cycle and its resolution search flags L1, which is past c2. S1's
+pre-commit search follows in the next cycle, S1 is reported, and the ROB may
+commit S1 and L1 two cycles after the flag.
+
+Expected. The ordering-flush request is valid two cycles after the flag, so
+the ROB commits neither L1 nor any younger op, and L1 is re-executed.
+
+Seen when the request is raised only once the training is written. L1 commits
+S0's value with its flag set.
+
+Test. No new test was written. The design review's row W4 names the top-level
+test ``violations_both_threads`` for this order. Whether its episodes reach
+this exact trace was not checked here.
+
 Results
 =======
 
-The figures below were measured with ``make -f model/model.mk model`` and, for
-the last row, ``make -f model/model.mk model-ordering-pipe-mispredict``, on one
-machine with 8 cores and no other job running. The checker uses every core for
-the search and one core for the final liveness pass. Times are the wall-clock
+The figures below were measured with ``make model`` run under
+``taskset -c 0,1``, so that make and the checkers had two cores of an 8-core
+machine (``MODEL_THREADS`` was 2), with no other job running. The checker
+uses its threads for the search and one thread for the final liveness pass,
+which takes most of the time of the ordering runs. Times are the wall-clock
 seconds of each run as printed by the target. The whole ``model`` target,
-including generation and compilation, took 303 s.
+including generation and compilation, took 606 s. The last row was measured
+with ``make -f model/model.mk model-ordering-pipe-mispredict`` on all 8 cores
+(``MODEL_THREADS`` 8).
 
 ==================================  ==========  =========  ==========  =====
 Run                                 Result      States     Rules       Time
 ==================================  ==========  =========  ==========  =====
-``l1_messages``                     pass        39,423     401,894     16 s
-``l1_messages_no_sc_exempt``        T1 found    41,216     414,968     20 s
-``ordering_pipe``                   pass        990,183    1,939,760   131 s
-``ordering_pipe_two_thread``        pass        555,454    1,165,048   109 s
-``ordering_pipe_mispredict``        pass        3,990,130  10,128,080  411 s
+``l1_messages``                     pass        39,423     401,894     20 s
+``l1_messages_no_sc_exempt``        T1 found    41,216     414,968     25 s
+``ordering_pipe``                   pass        1,114,958  2,189,227   214 s
+``ordering_pipe_two_thread``        pass        596,692    1,245,406   185 s
+``ordering_pipe_walk``              pass        502,753    1,044,492   106 s
+``ordering_pipe_mispredict``        pass        4,346,622  11,024,914  611 s
 ==================================  ==========  =========  ==========  =====
 
-The limit of each run in ``make model`` is 300 s, and the mispredict run has
-its own limit of 900 s because it does not fit in 300 s. The two ordering runs
-of ``make model`` use less than half of the limit on this machine, and a
-machine with fewer cores will take longer. If the limit is reached, the
-program list of Section 3.1 is the part to shorten, and this section must say
-so.
+Each run of ``make model`` finishes within its 300 s limit on two cores, the
+longest (``ordering_pipe``) in 214 s. The liveness pass runs on one core
+whatever the core count, so more cores shorten mainly the search. If a run
+reaches the limit, the program lists of Section 3.1 are the part to shorten,
+and this section must say so. The mispredict run is outside ``make model``
+and has its own limit of 900 s, and on 8 cores it uses 611 s of it. It was not
+run on two cores.
