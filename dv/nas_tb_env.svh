@@ -6,6 +6,7 @@
   typedef class nas_atomics;
   typedef class nas_threads;
   typedef class nas_walk;
+  typedef class nas_model_cases;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -32,6 +33,8 @@
     nas_walk           walk;
     bit                walk_test;
     bit                atomic;
+    nas_model_cases    cases;
+    bit                cases_test;
     int                seed;
     bit                finished;
 
@@ -85,6 +88,7 @@
       atom  = new(this);
       thr   = new(this);
       walk  = new(this);
+      cases = new(this);
     endfunction
 
     // =========================================================================
@@ -571,6 +575,9 @@
           end else if (walk.handles(test)) begin
             walk_test = 1'b1;
             walk.setup(test);
+          end else if (cases.handles(test)) begin
+            cases_test = 1'b1;
+            cases.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -634,6 +641,7 @@
           else if (atomic) atom.build();
           else if (threads_test) thr.build();
           else if (walk_test) walk.build();
+          else if (cases_test) cases.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -797,6 +805,7 @@
       if (atomic) atom.early();
       if (threads_test) thr.early();
       if (walk_test) walk.early();
+      if (cases_test) cases.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -813,6 +822,7 @@
       if (atomic) atom.sample();
       if (threads_test) thr.sample();
       if (walk_test) walk.sample();
+      if (cases_test) cases.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -957,6 +967,7 @@
       if (atomic && !atom.finished) return 1'b0;
       if (threads_test && !thr.finished) return 1'b0;
       if (walk_test && !walk.finished) return 1'b0;
+      if (cases_test && !cases.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1145,6 +1156,7 @@
       if (atomic) atom.requirements();
       if (threads_test) thr.requirements();
       if (walk_test) walk.requirements();
+      if (cases_test) cases.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 
