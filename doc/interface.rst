@@ -477,6 +477,10 @@ ordering-flush request when an older load of the same thread has not yet
 fixed its value and has either no address yet or an address in the same
 line.
 
+A load fixes its value three cycles after its select, when it hits or
+forwards from its first predicted store, and four cycles after it when it
+forwards from its second predicted store.
+
 5.4 Threads
 -----------
 

@@ -40,28 +40,31 @@ Verilog-2005 for ASAP7 at 400 MHz.
 
 ## Features
 
-- Two dispatch slots per cycle with per-thread ready, allocated index returned
-  the next cycle, 16 LQ and 12 SQ entries guaranteed per thread and a shared
-  pool for the rest.
+- Two dispatch slots per cycle with per-thread ready and per-thread room
+  codes for each queue, allocated index returned the next cycle, 16 LQ and
+  12 SQ entries guaranteed per thread and a shared pool for the rest, split
+  between the threads when it runs short.
 - Predictor of 1,024 entries per copy on two SRAM macros, indexed by a hash of
   PC and thread and tagged with the thread, trained on each ordering
-  violation, cleared by an epoch bump at a programmable interval or on
-  request.
+  violation (dispatch of the thread held until the training is written),
+  cleared by an epoch bump at a programmable interval or on request.
 - 64 x 48 load scheduling matrix, oldest-ready select per pipe with thread
-  round robin.
+  round robin, issue of a thread's oldest ready load within four cycles.
 - One store-queue entry read and one address comparison per load pipe per
-  cycle, through the one-hot forwarding prediction.
+  cycle, through the one-hot forwarding prediction, and a second predicted
+  store compared in the following cycle (forwarding walk).
 - Resolution and pre-commit searches of the load queue with recheck marks,
-  searched-store filter, coherence search for invalidations and for the other
-  thread's drains, ordering-flush requests per thread.
-- Misaligned and out-of-range traps for loads and stores, miss, replay and
-  partial-overlap handling, in-order pipelined drain per thread with rewind.
+  a 12-store pre-commit search window per thread, searched-store filter of
+  128 buckets per thread, coherence search for invalidations and for the
+  other thread's drains, ordering-flush requests per thread.
+- LR/SC with a per-thread reservation, AMOs (all nine operations, word and
+  doubleword) with a locked load at the ROB head, FENCE with predecessor and
+  successor sets per thread.
+- Misaligned and out-of-range traps, miss, replay and partial-overlap
+  handling, in-order pipelined drain per thread with rewind.
 - Flush by ROB tag with reclamation in the next cycle, and operands of flushed
   ops dropped.
 - Register port with predictor control, epoch interval and event counters.
-
-LR, SC, AMO and FENCE are not implemented. They are answered with an
-illegal-instruction trap, as `doc/interface.rst` Section 7 states.
 
 ## Building and testing
 
@@ -81,8 +84,11 @@ and fails below 90 % of the RTL's lines or branches (the predictor RAM model
 is excluded, and runs of known issues are not counted). `make mutants`
 applies each of the 30 drawn faults of `dv/mutants/mutants.tsv` (deliberate
 test bugs, applied to a copy) and runs its unit's test, and fails on a
-survivor. `make synth` and `make model` run outside CI. The tools that run each step
-are listed in `tools/README.rst`.
+survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
+scheduling matrix and the filter at reduced sizes, the ownership check and
+the allocator's pick and count trees at full size) and fails on any failed,
+undecided or timed-out proof. `make synth` and `make model` run outside CI.
+The tools that run each step are listed in `tools/README.rst`.
 
 ## Results
 
