@@ -98,64 +98,67 @@ requirements' figures.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
-| Load-to-use of a forwarded load | at most 6 cycles | 4 (min and max, every test) | `make test` |
+| Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | `spill_fill` 99.1 %, `rmw_loop` 99.9 %, `partial_overlap` 100 %, `store_distance` 100 % (4 cases), `late_data` 96.2 %, `list_walk` 70.0 % | `make test` (`replay_*`, simulator seed 1) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | 27.0 % | `make test` |
-| Thread B's committed-load rate while A fills its SQ share | at least 85 % of solo | not measured | none yet |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +112.6 ps (+38.4 ps without the synthesis margin) | `make synth` |
-| Cells, area, flops | none | 200,614 cells, 35,727 um2, 33,218 flops, 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation | 0 ps or more | +654.8, +738.3, +641.7, +1274.8, +152.4, +623.6, +303.1 ps | `make synth` |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | simulator: `spill_fill` 99.0 %, `rmw_loop` 99.9 %, `partial_overlap` 100 %, `late_data` 98.5 %, `list_walk` 81.2 %, `store_distance` 2 of 4 cases | `make test` (`replay_*`, seed 1, simulator and Verilator) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | 49.3 % (simulator) | `make test` |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
+| Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
+| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
+| Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
+| Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries | `make test`, `make formal` |
+| RTL line and branch coverage | at least 90 % each | @COV@ | `make coverage` |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +53.4 ps with the 5 % synthesis margin (AMO ALU) | `make synth` |
+| Cells, area, flops | none | 255,147 cells, 43,512 um2, 40,510 flops, 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation | 0 ps or more | +557.5, +561.1, +437.0, +1216.0, +212.7, +252.2, +369.7 ps | `make synth` |
 | Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
-| Protocol models | pass | both pass, each run under 5 minutes on 8 cores | `make model` |
+| Formal proofs | pass | 5 of 5 | `make formal` |
+| Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
 
 Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the load queue (83,910
-cells) and the store queue (48,053 cells).
+`build/synth/summary.txt`. The largest units are the load queue (95,786
+cells) and the store queue (66,980 cells).
 
 ## Known issues
 
 Each known issue is listed with its reason. The first two are failing tests
 that stay in the list, marked `known` in `dv/tests.txt`.
 
-- `replay_list_walk` forwards 70.0 % of its warm forwarding cases without an
-  ordering flush, against the 97 % target. The main cause is the choice of
-  the forwarding prediction: when the vector holds several dynamic copies of
-  one store, the lowest set bit is often a store to another address, and the
-  load reads the L1 and is flushed later. A retry through the next predicted
-  store, which needs new ports between the predictor, the load queue and the
-  load pipes, reached about 96.5 % on this trace outside the repository and is
-  not built. A change of the load pipe's recheck rule and of the predictor's
-  dispatch hold lowered the rate to 28.4 % and was reverted.
-- A load flushed by a violation can be dispatched again before its training
-  is written to the table, and is then flushed once more.
-- `replay_late_data` forwards 96.2 %, just under the 97 % target, for the
-  same cause (one PC storing into four slots in turn).
-- `replay_store_distance` is also marked `known`: it has only four forwarding
-  cases, so one miss takes it below the target.
-- LR, SC, AMO and FENCE are not implemented and trap as illegal instructions.
-  Their rules are settled in `doc/interface.rst` Section 9 and their tests
-  are planned in `dv/README.rst`, none written.
-- Dispatch ready promises room for any two ops, so a thread holds at most 15
-  LQ or 11 SQ entries one op at a time when the other thread holds its
-  maximum, and it cannot hold its LQ and SQ minimums at once.
-- The fairness figure (thread B's load rate while A fills its SQ share with
-  missing stores), the load-store loop throughput and the issue-bound checker
-  at the top level are not built. `nas_lsm`'s bound checker asserts that a
-  thread's oldest ready load is selected within two cycles.
-- A store is reported about nine cycles after its last operand, because its
-  pre-commit search waits for the load queue's four-cycle report, so one
-  thread commits about four stores every nine cycles.
-- The reference model checks program-order values per thread. Coherence
-  order of shared locations is checked only by `coherence_other_drain` and
-  `rand_coherence`, not as a general RVWMO same-address rule.
+- `replay_list_walk` forwards 81.2 % in the simulator of its warm forwarding cases without an
+  ordering flush, against the 97 % target. Most misses are loads of the
+  in-place list reversal (PCs `0x8000012c` and `0x80000130`), whose store is
+  the third or a later predicted store, while the forwarding walk stops at
+  the second, as the specification states. Two changes were made for this
+  trace (the walk, and training from the youngest flagging store); its best
+  figure was 82.1 %. The count of warm cases also differs between the two
+  simulators, because it depends on operand timing.
+- `replay_store_distance` has four forwarding cases. With the random draws of
+  the atomics models, later copies of its loads run before the first copy
+  has trained the predictor, and it forwards two of them.
+- Loads of a store-heavy stream still meet counts of unrelated stores in the
+  searched-store filter and wait for the drain: `fairness_store_miss`'s
+  stream commits about 1.13 loads per cycle alone, against 1.53 with the
+  earlier four-store search window and 32 buckets.
+- An SC or AMO of one thread waits while the other thread's is running,
+  because one sequencer serves both.
+- The scheduling-matrix and filter proofs run at reduced sizes, the matrix
+  proof with the atomics' load hold and select block tied low, and the
+  matrix proof takes about 170 s of its 240 s limit. The allocator's free
+  lists are not proved, because the proof did not finish at the only size at
+  which the allocator builds. Its checker asserts the same invariants in
+  every test.
+- `make coverage` measures RTL lines and branches only. The test plan's
+  cover points are not collected.
+- `nas_lq.v`, `nas_alloc.v` and `nas_ldpipe.v` hold about 700, 660 and 620
+  lines of logic, past the split size of about 600.
 - The store-to-load rule for a load with no predicted store: it reads the L1
   even when an older store has its address and data, and is then executed
   again by an ordering flush. Values are correct.
-- `make coverage`, `make formal` and `make pnr` do not exist yet.
-- `make model` takes 303 s on 8 cores, and its two ordering runs use about
-  130 s and 110 s of their 300 s limit, so on 2 cores a run may hit the limit.
-- The synchronized reset drives about 16,700 flops and is left unbuffered in
-  synthesis. Layout must build its tree and check recovery.
+- `make model` takes 606 s on 2 cores in all. Each run stays under its five
+  minutes, with the training hold of dispatch fixed at four cycles in the
+  model.
+- `make pnr` does not exist yet. The synchronized reset drives about 40,000
+  flops and is left unbuffered in synthesis. Layout must build its tree and
+  check recovery.
 - Reference traces are generated outside CI, with the cross compiler and the
   PyPI `spike` package (`dv/tests/cases/README.rst`).
