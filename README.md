@@ -100,8 +100,8 @@ requirements' figures.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | simulator: `spill_fill` 99.0 %, `rmw_loop` 99.9 %, `partial_overlap` 100 %, `late_data` 98.5 %, `list_walk` 81.2 %, `store_distance` 2 of 4 cases | `make test` (`replay_*`, seed 1, simulator and Verilator) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | 49.3 % (simulator) | `make test` |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | simulator and Verilator: `spill_fill` 99.0 % and 99.3 %, `rmw_loop` 99.9 % in both, `partial_overlap` 100 % in both, `late_data` 98.5 % and 98.2 %, `list_walk` 81.2 % and 68.7 %, `store_distance` 2 of 4 cases in both | `make test` (`replay_*`, seed 1, simulator and Verilator) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | 49.3 % and 50.0 % | `make test` |
 | Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
@@ -124,8 +124,9 @@ cells) and the store queue (66,980 cells).
 Each known issue is listed with its reason. The first two are failing tests
 that stay in the list, marked `known` in `dv/tests.txt`.
 
-- `replay_list_walk` forwards 81.2 % in the simulator of its warm forwarding cases without an
-  ordering flush, against the 97 % target. Most misses are loads of the
+- `replay_list_walk` forwards 81.2 % (simulator) and 68.7 % (Verilator) of
+  its warm forwarding cases without an ordering flush, against the 97 %
+  target. Most misses are loads of the
   in-place list reversal (PCs `0x8000012c` and `0x80000130`), whose store is
   the third or a later predicted store, while the forwarding walk stops at
   the second, as the specification states. Two changes were made for this
