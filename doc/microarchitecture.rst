@@ -606,8 +606,9 @@ Flush of ``t`` on the port     In the next cycle (through the flop)
 
 ``sq_flush_busy`` and ``amo_disp_ready`` come from flops in ``nas_sq`` and
 ``nas_amo`` and gate the outputs behind the ready and room flops.
-``pred_train_pending`` is driven by the predictor's training order. It has no
-source in this release and is tied low at the top.
+The allocator's ``pred_train_pending`` input is driven at the top by
+``lq_train_hold``, the predictor's pending training of the thread together
+with the requests still queued in the LQ.
 
 5.3 Flush reclamation
 ---------------------
