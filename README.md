@@ -107,7 +107,7 @@ requirements' figures.
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | @COV@ | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.1 % of lines, 99.0 % of branches | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +53.4 ps with the 5 % synthesis margin (AMO ALU) | `make synth` |
 | Cells, area, flops | none | 255,147 cells, 43,512 um2, 40,510 flops, 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation | 0 ps or more | +557.5, +561.1, +437.0, +1216.0, +212.7, +252.2, +369.7 ps | `make synth` |
