@@ -453,11 +453,23 @@ A load that misses waits for its fill. A load may also find that older
 stores of its thread which have finished their ordering check, but have not
 drained, may write its word (the block keeps a hashed count of them). It then
 writes nothing back, waits until those stores have drained, and executes
-again. The forwarding rules below do not hold across such a wait.
+again. A load that took all its bytes from a store does not wait when that
+store had not finished its ordering check at the load's select, when it is
+the only such counted store of its hash, or when it is one of the two
+youngest stores kept for the load's word and the other kept store does not
+lie between it and the load. The forwarding rules below do not hold across such a wait.
 
 A load may have a second predicted store, the next older one that its
 prediction names. Such a load takes two comparison slots of its pipe, so the
-pipe selects no load in the cycle after its select. When the first predicted
+pipe selects no load in the cycle after its select. The store compared in
+the second slot is chosen by address where the block can: of the stores of
+the load's thread whose address has resolved, the block keeps for each
+hashed 8-byte word (64 buckets per thread) the two youngest, and the second
+compared store is the younger of these that is older than the load, is not
+the first predicted store and writes at least one of the load's bytes.
+Where there is none, it is the second predicted store. A store the thread
+has drained, or one removed by a flush, is never chosen by address, and SC
+and AMO never are. When the first predicted
 store is completed and writes none of the load's bytes, the second is
 compared in the next cycle. When it writes all of them, the load forwards
 from it and writes back five cycles after its select, and when it writes
@@ -704,4 +716,8 @@ Net                       Width  Meaning
 ``ldp_walk_event``        2      Bit ``p`` is high in a cycle in which load
                                  pipe ``p`` compares a load's second
                                  predicted store
+``ldp_hint_event``        2      Bit ``p`` is high in a cycle in which load
+                                 pipe ``p`` compares a load's second store
+                                 chosen by address (a subset of
+                                 ``ldp_walk_event``)
 ========================  =====  ============================================

@@ -199,40 +199,7 @@ module nas_ldpipe (
   // ===========================================================================
   // Age compares
   // ===========================================================================
-
-  // ROB tag a is older than b
-  function automatic rob_older;
-    input [ROB_TAG_W-1:0] a;
-    input [ROB_TAG_W-1:0] b;
-    reg   [ROB_TAG_W-1:0] diff;
-    begin
-      diff      = a - b;
-      rob_older = diff[ROB_TAG_W-1];
-    end
-  endfunction
-
-  // store tag a is older than b
-  function automatic tag_older;
-    input [TAG_W-1:0] a;
-    input [TAG_W-1:0] b;
-    reg   [TAG_W-1:0] diff;
-    begin
-      diff      = a - b;
-      tag_older = diff[TAG_W-1];
-    end
-  endfunction
-
-  // op is removed by the registered flush this cycle
-  function automatic flush_hit;
-    input                 kill_valid;
-    input [TID_W-1:0]     kill_thread;
-    input [ROB_TAG_W-1:0] kill_rob_tag;
-    input [TID_W-1:0]     thread;
-    input [ROB_TAG_W-1:0] rob_tag;
-    begin
-      flush_hit = kill_valid && (thread == kill_thread) && !rob_older(rob_tag, kill_rob_tag);
-    end
-  endfunction
+  `include "nas_age_fn.vh"
 
   // ===========================================================================
   // A0: operand arrival

@@ -231,27 +231,7 @@ module nas_lq (
   // ===========================================================================
   // Age compares
   // ===========================================================================
-  // store tag a is older than b
-  function automatic tag_older;
-    input [TAG_W-1:0] tag_a;
-    input [TAG_W-1:0] tag_b;
-    reg   [TAG_W-1:0] diff;
-    begin
-      diff      = tag_a - tag_b;
-      tag_older = diff[TAG_W-1];
-    end
-  endfunction
-
-  // ROB tag a is older than b
-  function automatic rob_older;
-    input [ROB_TAG_W-1:0] rob_a;
-    input [ROB_TAG_W-1:0] rob_b;
-    reg   [ROB_TAG_W-1:0] diff;
-    begin
-      diff      = rob_a - rob_b;
-      rob_older = diff[ROB_TAG_W-1];
-    end
-  endfunction
+  `include "nas_age_fn.vh"
 
   // ===========================================================================
   // Entry vectors

@@ -94,16 +94,7 @@ module nas_lq_ordf (
   // ===========================================================================
   // Age compare
   // ===========================================================================
-  // ROB tag a is older than b
-  function automatic rob_older;
-    input [ROB_TAG_W-1:0] rob_a;
-    input [ROB_TAG_W-1:0] rob_b;
-    reg   [ROB_TAG_W-1:0] diff;
-    begin
-      diff      = rob_a - rob_b;
-      rob_older = diff[ROB_TAG_W-1];
-    end
-  endfunction
+  `include "nas_age_fn.vh"
 
   // ===========================================================================
   // Oldest flagged load per thread

@@ -111,16 +111,7 @@ module nas_lq_search (
   // ===========================================================================
   // Age compare
   // ===========================================================================
-  // store tag a is older than b
-  function automatic tag_older;
-    input [TAG_W-1:0] tag_a;
-    input [TAG_W-1:0] tag_b;
-    reg   [TAG_W-1:0] diff;
-    begin
-      diff      = tag_a - tag_b;
-      tag_older = diff[TAG_W-1];
-    end
-  endfunction
+  `include "nas_age_fn.vh"
 
   // ===========================================================================
   // Search ports

@@ -70,9 +70,11 @@ module nas_sq_cmpl (
   reg  [CAUSE_W-1:0]       offer_cause_q;
   reg                      last_grant_q;
 
-  wire [ROB_TAG_W-1:0]     offer_rob_diff = offer_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                     offer_killed = offer_valid_q & alloc_flush_f1 &
-      (alloc_flush_thread_f1 == offer_thread_q) & ~offer_rob_diff[ROB_TAG_W-1];
+  `include "nas_age_fn.vh"
+
+  wire                     offer_killed = offer_valid_q &
+      flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                offer_thread_q, offer_rob_tag_q);
   wire                     offer_taken = offer_valid_q & ~offer_killed & amo_sq_cmpl_ready;
   wire                     offer_load = ~offer_valid_q | offer_killed | offer_taken;
 

@@ -101,19 +101,7 @@ module nas_sq_operand (
   // ===========================================================================
   // Flush kill
   // ===========================================================================
-  // op of the flushed thread at or after the flush tag
-  function automatic flush_hit;
-    input                 flush_f1;
-    input [TID_W-1:0]     flush_thread_f1;
-    input [ROB_TAG_W-1:0] flush_rob_tag_f1;
-    input [TID_W-1:0]     thread;
-    input [ROB_TAG_W-1:0] rob_tag;
-    reg   [ROB_TAG_W-1:0] diff;
-    begin
-      diff      = rob_tag - flush_rob_tag_f1;
-      flush_hit = flush_f1 && (thread == flush_thread_f1) && !diff[ROB_TAG_W-1];
-    end
-  endfunction
+  `include "nas_age_fn.vh"
 
   // ===========================================================================
   // Store-address pipe

@@ -110,6 +110,8 @@ module nas_sq_search (
   output wire [TID_W-1:0]                       filt_dec_thread;
   output wire [FILTER_BUCKETS*FILTER_DEC_W-1:0] filt_dec_count;
 
+  `include "nas_age_fn.vh"
+
   // ===========================================================================
   // Stage registers
   // ===========================================================================
@@ -228,7 +230,6 @@ module nas_sq_search (
       always @(*) begin : p_window
         integer                  slot;
         reg     [SLOT_IDX_W-1:0] offset;
-        reg     [ROB_TAG_W-1:0]  rob_diff;
         reg                      in_window;
         reg                      is_p1;
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -237,9 +238,9 @@ module nas_sq_search (
               ~(dec_here & dec_kill_q[slot]);
           is_p1     = p1_valid_q & (p1_thread_q == THREAD_ID) &
               (p1_tag_q[SLOT_IDX_W-1:0] == slot[SLOT_IDX_W-1:0]);
-          rob_diff  = slot_rob_tag_q[slot*ROB_TAG_W+:ROB_TAG_W] - alloc_flush_rob_tag_f1;
           slot_killed[slot]  = flush_here & in_window &
-              (is_p1 ? p1_killed : ~rob_diff[ROB_TAG_W-1]);
+              (is_p1 ? p1_killed :
+                       !rob_older(slot_rob_tag_q[slot*ROB_TAG_W+:ROB_TAG_W], alloc_flush_rob_tag_f1));
           slot_counted[slot] = slot_killed[slot] & ~is_p1;
         end
       end
@@ -371,9 +372,8 @@ module nas_sq_search (
     end
   end
 
-  wire [ROB_TAG_W-1:0] p2_rob_diff = p2_rob_tag_q - alloc_flush_rob_tag_f1;
-  wire                 p2_killed = alloc_flush_f1 & (alloc_flush_thread_f1 == p2_thread_q) &
-      ~p2_rob_diff[ROB_TAG_W-1];
+  wire                 p2_killed = flush_hit(alloc_flush_f1, alloc_flush_thread_f1,
+                                         alloc_flush_rob_tag_f1, p2_thread_q, p2_rob_tag_q);
 
   assign sq_psearch_valid  = p2_valid_q & ~p2_killed;
   assign sq_psearch_thread = p2_thread_q;
