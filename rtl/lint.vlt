@@ -64,6 +64,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FILTER_*'" 
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'REPLAY_*'"                   // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HOLD_*'"                     // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'EXEC_*'"                     // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SIT_*'"                      // shared include name
 
 // -----------------------------------------------------------------------------
 // Testbench
@@ -80,4 +81,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/nas_rst_sync.v" -match "*u_rst_sync.stag
 lint_off -rule UNUSEDPARAM -file "*rtl/nas_ldpipe.v" -match "Parameter is not used: 'PIPE_ID'"     // read only by the bound checker, which checks the grant parity of its pipe
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_amo.v" -match "Signal is not used: 'exec_active'"      // read only by the bound checker, which checks that no flush removes a started SC or AMO
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_sq.v" -match "Signal is not used: 'drain_skip'"        // read only by the bound checker, which keeps the drain order across the turn of a performed SC or AMO
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_sq.v" -match "Signal is not used: 'sit_*'"            // the store index table's ways and update, read only by the bound checker of the table invariant
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nas_lsu.v" -match "Signal is not used: 'ldp_hint_event'"  // observation net, read by the testbench through a hierarchical reference
 lint_off -rule DECLFILENAME -file "*dv/nas_tb_*.svh"  // each testbench include file holds several small classes of one model, named by their role rather than by the file

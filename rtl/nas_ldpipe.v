@@ -41,6 +41,10 @@ module nas_ldpipe (
     sq_fp_completed_c2,
     sq_fp_searched_c2,
     sq_filt_cnt_c2,
+    sq_sit_valid_c2,
+    sq_sit_idx_c2,
+    sq_sit_tag_c2,
+    sq_sit_mask_c2,
     sq_search_ptr,
     amo_lq_lr,
     amo_fp_atomic_c2,
@@ -79,7 +83,8 @@ module nas_ldpipe (
     wb_cause,
     ldp_sq_cmp_event,
     ldp_fwd_event,
-    ldp_walk_event
+    ldp_walk_event,
+    ldp_hint_event
 );
 
   parameter integer PIPE_ID = 0;
@@ -140,6 +145,12 @@ module nas_ldpipe (
   input  wire [FILTER_CNT_W-1:0]             sq_filt_cnt_c2;
   input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
 
+  // store index table ways of the load's bucket, way 0 the younger
+  input  wire [SIT_WAYS-1:0]                 sq_sit_valid_c2;
+  input  wire [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
+  input  wire [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
+  input  wire [SIT_WAYS*MASK_W-1:0]          sq_sit_mask_c2;
+
   // LR entries and an SC or AMO read through the FP
   input  wire [LQ_ENTRIES-1:0]               amo_lq_lr;
   input  wire                                amo_fp_atomic_c2;
@@ -195,6 +206,7 @@ module nas_ldpipe (
   output wire                                ldp_sq_cmp_event;
   output wire                                ldp_fwd_event;
   output wire                                ldp_walk_event;
+  output wire                                ldp_hint_event;
 
   // ===========================================================================
   // Age compares
@@ -202,165 +214,32 @@ module nas_ldpipe (
   `include "nas_age_fn.vh"
 
   // ===========================================================================
-  // A0: operand arrival
+  // A0 to A2: address generation and LQ write
   // ===========================================================================
-  // The entry is checked on arrival as well as in A2. An operand of a flushed
-  // load may arrive after its entry was freed and just before it is given to a
-  // new load with the same ROB tag, which the A2 check alone would accept.
-  wire                                       a0_entry_match;
-  wire                                       a0_kill;
-  wire                                       a0_take;
-
-  nas_own_match #(
-      .ENTRIES               (LQ_ENTRIES),
-      .IDX_W                 (LQ_IDX_W)
-  ) u_a0_own (
-      .entry_valid           (lq_valid),
-      .entry_thread          (lq_thread),
-      .entry_rob_tag         (lq_rob_tag),
-      .idx                   (ldop_lq_idx),
-      .thread                (ldop_thread),
-      .rob_tag               (ldop_rob_tag),
-      .match                 (a0_entry_match)
+  nas_ldpipe_ag u_ag (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ldop_valid            (ldop_valid),
+      .ldop_lq_idx           (ldop_lq_idx),
+      .ldop_thread           (ldop_thread),
+      .ldop_rob_tag          (ldop_rob_tag),
+      .ldop_base             (ldop_base),
+      .ldop_imm              (ldop_imm),
+      .lq_valid              (lq_valid),
+      .lq_thread             (lq_thread),
+      .lq_rob_tag            (lq_rob_tag),
+      .lq_size               (lq_size),
+      .alloc_flush_f1        (alloc_flush_f1),
+      .alloc_flush_thread_f1 (alloc_flush_thread_f1),
+      .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .amo_lq_lr             (amo_lq_lr),
+      .ldp_ag_wr_a2          (ldp_ag_wr_a2),
+      .ldp_ag_idx_a2         (ldp_ag_idx_a2),
+      .ldp_ag_addr_a2        (ldp_ag_addr_a2),
+      .ldp_ag_mask_a2        (ldp_ag_mask_a2),
+      .ldp_ag_trap_a2        (ldp_ag_trap_a2),
+      .ldp_ag_cause_a2       (ldp_ag_cause_a2)
   );
-
-  assign a0_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
-                             ldop_thread, ldop_rob_tag);
-
-  assign a0_take = ldop_valid && a0_entry_match && !a0_kill;
-
-  // ===========================================================================
-  // A1: address add
-  // ===========================================================================
-  reg                                        a1_valid_q;
-  reg  [LQ_IDX_W-1:0]                        a1_idx_q;
-  reg  [TID_W-1:0]                           a1_thread_q;
-  reg  [ROB_TAG_W-1:0]                       a1_rob_tag_q;
-  reg  [VA_W-1:0]                            a1_base_q;
-  reg  [IMM_W-1:0]                           a1_imm_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid_q   <= 1'b0;
-      a1_idx_q     <= {LQ_IDX_W{1'b0}};
-      a1_thread_q  <= {TID_W{1'b0}};
-      a1_rob_tag_q <= {ROB_TAG_W{1'b0}};
-    end else begin
-      a1_valid_q <= a0_take;
-      if (a0_take) begin
-        a1_idx_q     <= ldop_lq_idx;
-        a1_thread_q  <= ldop_thread;
-        a1_rob_tag_q <= ldop_rob_tag;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a0_take) begin
-      a1_base_q <= ldop_base;
-      a1_imm_q  <= ldop_imm;
-    end
-  end
-
-  wire                                       a1_kill;
-  wire                                       a1_pass;
-  wire [PA_W-1:0]                            a1_addr;
-  wire                                       a1_fault;
-
-  assign a1_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
-                             a1_thread_q, a1_rob_tag_q);
-  assign a1_pass = a1_valid_q && !a1_kill;
-
-  // carry-select add and range check
-  nas_ag_add u_ag_add (
-      .base (a1_base_q),
-      .imm  (a1_imm_q),
-      .addr (a1_addr),
-      .fault(a1_fault)
-  );
-
-  // ===========================================================================
-  // A2: checks, byte mask and LQ write
-  // ===========================================================================
-  reg                                        a2_valid_q;
-  reg  [LQ_IDX_W-1:0]                        a2_idx_q;
-  reg  [TID_W-1:0]                           a2_thread_q;
-  reg  [ROB_TAG_W-1:0]                       a2_rob_tag_q;
-  reg  [PA_W-1:0]                            a2_addr_q;
-  reg                                        a2_fault_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a2_valid_q   <= 1'b0;
-      a2_idx_q     <= {LQ_IDX_W{1'b0}};
-      a2_thread_q  <= {TID_W{1'b0}};
-      a2_rob_tag_q <= {ROB_TAG_W{1'b0}};
-    end else begin
-      a2_valid_q <= a1_pass;
-      if (a1_pass) begin
-        a2_idx_q     <= a1_idx_q;
-        a2_thread_q  <= a1_thread_q;
-        a2_rob_tag_q <= a1_rob_tag_q;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a1_pass) begin
-      a2_addr_q  <= a1_addr;
-      a2_fault_q <= a1_fault;
-    end
-  end
-
-  wire [SIZE_W-1:0]                          a2_size;
-  wire [WORD_OFS_W-1:0]                      a2_offset;
-  wire                                       a2_misaligned;
-  wire                                       a2_trap;
-  reg  [MASK_W-1:0]                          a2_size_mask;
-  wire                                       a2_entry_match;
-  wire                                       a2_kill;
-
-  assign a2_size   = lq_size[a2_idx_q*SIZE_W+:SIZE_W];
-  assign a2_offset = a2_addr_q[WORD_OFS_W-1:0];
-
-  assign a2_misaligned = ((a2_size == SIZE_HALF) && a2_offset[0]) ||
-                         ((a2_size == SIZE_WORD) && (a2_offset[1:0] != 2'b00)) ||
-                         ((a2_size == SIZE_DOUBLE) && (a2_offset != 3'b000));
-  assign a2_trap       = a2_misaligned || a2_fault_q;
-
-  always @(*) begin
-    case (a2_size)
-      SIZE_BYTE: a2_size_mask = 8'h01;
-      SIZE_HALF: a2_size_mask = 8'h03;
-      SIZE_WORD: a2_size_mask = 8'h0f;
-      default:   a2_size_mask = 8'hff;
-    endcase
-  end
-
-  nas_own_match #(
-      .ENTRIES               (LQ_ENTRIES),
-      .IDX_W                 (LQ_IDX_W)
-  ) u_a2_own (
-      .entry_valid           (lq_valid),
-      .entry_thread          (lq_thread),
-      .entry_rob_tag         (lq_rob_tag),
-      .idx                   (a2_idx_q),
-      .thread                (a2_thread_q),
-      .rob_tag               (a2_rob_tag_q),
-      .match                 (a2_entry_match)
-  );
-
-  assign a2_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
-                             a2_thread_q, a2_rob_tag_q);
-
-  // A trap writes an empty mask, so no store search flags the entry
-  assign ldp_ag_wr_a2    = a2_valid_q && a2_entry_match && !a2_kill;
-  assign ldp_ag_idx_a2   = a2_idx_q;
-  assign ldp_ag_addr_a2  = a2_addr_q;
-  assign ldp_ag_mask_a2  = a2_trap ? {MASK_W{1'b0}} : (a2_size_mask << a2_offset);
-  assign ldp_ag_trap_a2  = a2_trap;
-  assign ldp_ag_cause_a2 = !a2_misaligned ? CAUSE_LD_FAULT :
-                           amo_lq_lr[a2_idx_q] ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
 
   // ===========================================================================
   // C1: L1 request and filter read
@@ -384,12 +263,13 @@ module nas_ldpipe (
   assign ldp_filt_addr_c1   = lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
 
   // ===========================================================================
-  // C2: FP read and single compare, then the FP1 compare of a walk
+  // C2: FP read and single compare, then the second compare of a walk
   // ===========================================================================
   // A load with an FP1 stays in c2 for a second cycle when its FP store is
   // completed and writes none of its bytes. The pipe selected nothing in the
   // cycle after it, so c1 is empty, the c2 registers still hold the load, and
-  // the same SQ read port and comparator take the FP1 store.
+  // the same SQ read port and comparator take the second store: the table's
+  // candidate, or FP1 when the table names none.
   reg                                        c2_valid_q;
   reg  [LQ_IDX_W-1:0]                        c2_idx_q;
   reg  [TID_W-1:0]                           c2_thread_q;
@@ -404,11 +284,15 @@ module nas_ldpipe (
   reg                                        c2_fp_any_q;
   reg  [SQ_ENTRIES-1:0]                      c2_fp1_q;
   reg                                        c2_walk_q;
+  reg                                        c2_hint_q;
+  reg  [TAG_W-1:0]                           c2_hint_tag_q;
   reg  [FILTER_CNT_W-1:0]                    c2_walk_filt_cnt_q;
   reg                                        c2_trap_q;
   reg  [CAUSE_W-1:0]                         c2_cause_q;
   wire                                       c2_walk_go;
   wire [SQ_ENTRIES-1:0]                      c2_walk_fp;
+  wire                                       c2_hint_any;
+  wire [TAG_W-1:0]                           c2_hint_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,6 +309,8 @@ module nas_ldpipe (
       c2_fp_any_q     <= 1'b0;
       c2_fp1_q        <= {SQ_ENTRIES{1'b0}};
       c2_walk_q       <= 1'b0;
+      c2_hint_q       <= 1'b0;
+      c2_hint_tag_q   <= {TAG_W{1'b0}};
       c2_trap_q       <= 1'b0;
       c2_cause_q      <= {CAUSE_W{1'b0}};
     end else begin
@@ -433,6 +319,10 @@ module nas_ldpipe (
       c2_fp_any_q <= (c1_send && (|lq_rd_fp_c1)) || c2_walk_go;
       c2_fp1_q    <= c1_send ? lq_rd_fp1_c1 : {SQ_ENTRIES{1'b0}};
       c2_walk_q   <= c2_walk_go;
+      c2_hint_q   <= c2_walk_go && c2_hint_any;
+      if (c2_walk_go) begin
+        c2_hint_tag_q <= c2_hint_tag;
+      end
       if (c1_live) begin
         c2_idx_q        <= lq_rd_idx_c1;
         c2_thread_q     <= lq_rd_thread_c1;
@@ -469,6 +359,47 @@ module nas_ldpipe (
   assign ldp_fp_c2        = c2_fp_q;
   assign ldp_sq_cmp_event = c2_fp_any_q;
   assign ldp_walk_event   = c2_walk_q;
+  assign ldp_hint_event   = c2_hint_q;
+
+  // table ways of the load's bucket
+  wire [SIT_WAYS-1:0]                        c2_way_valid;
+  wire [SQ_IDX_W-1:0]                        c2_way_idx0;
+  wire [SQ_IDX_W-1:0]                        c2_way_idx1;
+  wire [TAG_W-1:0]                           c2_way_tag0;
+  wire [TAG_W-1:0]                           c2_way_tag1;
+  wire [MASK_W-1:0]                          c2_way_mask0;
+  wire [MASK_W-1:0]                          c2_way_mask1;
+
+  assign c2_way_valid = sq_sit_valid_c2;
+  assign c2_way_idx0  = sq_sit_idx_c2[0+:SQ_IDX_W];
+  assign c2_way_idx1  = sq_sit_idx_c2[SQ_IDX_W+:SQ_IDX_W];
+  assign c2_way_tag0  = sq_sit_tag_c2[0+:TAG_W];
+  assign c2_way_tag1  = sq_sit_tag_c2[TAG_W+:TAG_W];
+  assign c2_way_mask0 = sq_sit_mask_c2[0+:MASK_W];
+  assign c2_way_mask1 = sq_sit_mask_c2[MASK_W+:MASK_W];
+
+  // second candidate by address
+  // A way qualifies when it is older than the load, is not the FP store and
+  // writes one of the load's bytes. Way 0 is the younger, so it wins.
+  wire [SIT_WAYS-1:0]                        c2_way_ok;
+  wire [SQ_IDX_W-1:0]                        c2_hint_idx;
+  reg  [SQ_ENTRIES-1:0]                      c2_hint_onehot;
+
+  assign c2_way_ok[0] = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
+                        !c2_fp_q[c2_way_idx0] && (|(c2_way_mask0 & c2_mask_q));
+  assign c2_way_ok[1] = c2_way_valid[1] && tag_older(c2_way_tag1, c2_store_tail_q) &&
+                        !c2_fp_q[c2_way_idx1] && (|(c2_way_mask1 & c2_mask_q));
+
+  assign c2_hint_any = |c2_way_ok;
+  assign c2_hint_idx = c2_way_ok[0] ? c2_way_idx0 : c2_way_idx1;
+  assign c2_hint_tag = c2_way_ok[0] ? c2_way_tag0 : c2_way_tag1;
+
+  always @(*) begin : p_hint_decode
+    integer entry;
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      c2_hint_onehot[entry] = (c2_hint_idx == entry[SQ_IDX_W-1:0]);
+    end
+  end
 
   // store compare
   wire                                       c2_store_done;
@@ -479,9 +410,12 @@ module nas_ldpipe (
   wire                                       c2_full_forward;
   wire                                       c2_partial;
 
+  // A candidate from the table is taken only while its entry still holds
+  // the store the way recorded.
   assign c2_store_done  = c2_fp_any_q && sq_fp_valid_c2 &&
                           (sq_fp_thread_c2 == c2_thread_q) &&
-                          sq_fp_completed_c2;
+                          sq_fp_completed_c2 &&
+                          (!c2_hint_q || (sq_fp_tag_c2 == c2_hint_tag_q));
   assign c2_word_match  = (sq_fp_addr_c2 == c2_word_q);
   assign c2_store_match = c2_store_done &&
                           tag_older(sq_fp_tag_c2, c2_store_tail_q) &&
@@ -494,10 +428,11 @@ module nas_ldpipe (
   assign c2_full_forward = c2_store_match && c2_covered && !amo_fp_atomic_c2;
   assign c2_partial      = c2_store_match && c2_overlap && !c2_covered && !amo_fp_atomic_c2;
 
-  // walk to FP1, only into a free slot
+  // walk to the second store, only into a free slot
   assign c2_walk_go = c2_first && (|c2_fp1_q) && !c1_live && c2_store_done &&
                       (!c2_word_match || !c2_overlap);
-  assign c2_walk_fp = c2_walk_go ? c2_fp1_q : {SQ_ENTRIES{1'b0}};
+  assign c2_walk_fp = !c2_walk_go ? {SQ_ENTRIES{1'b0}} :
+                      c2_hint_any ? c2_hint_onehot : c2_fp1_q;
 
   // searched-store filter
   wire [TAG_W-1:0]                           c2_head_tag;
@@ -510,8 +445,8 @@ module nas_ldpipe (
   wire [TAG_W-1:0]                           c2_drain_tag;
   wire [TAG_W-1:0]                           c2_wait_tag;
 
-  // The filter is read in c1, so the FP1 compare takes the count registered
-  // at the FP compare.
+  // The filter is read in c1, so the second compare takes the count
+  // registered at the FP compare. The table's ways hold over both compares.
   assign c2_head_tag     = alloc_sq_head_tag[c2_thread_q*TAG_W+:TAG_W];
   assign c2_search_ptr   = sq_search_ptr[c2_thread_q*TAG_W+:TAG_W];
   assign c2_stores_left  = tag_older(c2_head_tag, c2_store_tail_q);
@@ -521,9 +456,23 @@ module nas_ldpipe (
   // Searches run in program order, so while the forwarding store is
   // unsearched every counted store of the thread is older than it and hidden
   // by its bytes. A count of one with the forwarding store searched is its own.
+  // Every resolved store of the bucket outside its two ways is older than
+  // both, so a forwarding store that is a way hides them. Way 1 is the older,
+  // so only way 0 can lie between way 1 and the load.
+  wire                                       c2_is_way0;
+  wire                                       c2_is_way1;
+  wire                                       c2_way0_between;
+  wire                                       c2_way_exempt;
+
+  assign c2_is_way0      = c2_way_valid[0] && c2_fp_q[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
+  assign c2_is_way1      = c2_way_valid[1] && c2_fp_q[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
+  assign c2_way0_between = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q);
+  assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way0_between);
+
   assign c2_filter_exempt = c2_full_forward &&
                             (!sq_fp_searched_c2 ||
-                             (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}));
+                             (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}) ||
+                             c2_way_exempt);
 
   assign c2_filter_wait = !c2_trap_q && c2_filter_hit && c2_stores_left && !c2_filter_exempt;
 

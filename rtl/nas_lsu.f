@@ -14,6 +14,7 @@ rtl/nas_lq_ordf.v
 rtl/nas_lq.v
 rtl/nas_ag_add.v
 rtl/nas_own_match.v
+rtl/nas_ldpipe_ag.v
 rtl/nas_ldpipe.v
 rtl/nas_sq_hash.v
 rtl/nas_sq_search.v
@@ -21,6 +22,7 @@ rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_sq_filter.v
 rtl/nas_sq_operand.v
+rtl/nas_sq_sit.v
 rtl/nas_sq.v
 rtl/nas_amo_alu.v
 rtl/nas_amo_resv.v

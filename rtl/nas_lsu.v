@@ -332,6 +332,7 @@ module nas_lsu (
   wire [LD_PIPES*TID_W-1:0]             ldp_ld_req_thread;
   wire [LD_PIPES-1:0]                   ldp_ld_req_lock;
   wire [LD_PIPES-1:0]                   ldp_walk_event;
+  wire [LD_PIPES-1:0]                   ldp_hint_event;
 
   // store queue
   wire [SQ_ENTRIES-1:0]                 sq_valid;
@@ -354,6 +355,10 @@ module nas_lsu (
   wire [LD_PIPES-1:0]                   sq_fp_completed_c2;
   wire [LD_PIPES-1:0]                   sq_fp_searched_c2;
   wire [LD_PIPES*FILTER_CNT_W-1:0]      sq_filt_cnt_c2;
+  wire [LD_PIPES*SIT_WAYS-1:0]          sq_sit_valid_c2;
+  wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
+  wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]    sq_sit_tag_c2;
+  wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]   sq_sit_mask_c2;
   wire [NAS_THREADS*TAG_W-1:0]          sq_search_ptr;
   wire                                  sq_rsearch_valid;
   wire [TID_W-1:0]                      sq_rsearch_thread;
@@ -691,6 +696,10 @@ module nas_lsu (
           .sq_fp_completed_c2    (sq_fp_completed_c2[pipe]),
           .sq_fp_searched_c2     (sq_fp_searched_c2[pipe]),
           .sq_filt_cnt_c2        (sq_filt_cnt_c2[pipe*FILTER_CNT_W+:FILTER_CNT_W]),
+          .sq_sit_valid_c2       (sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS]),
+          .sq_sit_idx_c2         (sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]),
+          .sq_sit_tag_c2         (sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]),
+          .sq_sit_mask_c2        (sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]),
           .sq_search_ptr         (sq_search_ptr),
           .amo_lq_lr             (amo_lq_lr),
           .amo_fp_atomic_c2      (amo_fp_atomic_c2[pipe]),
@@ -729,7 +738,8 @@ module nas_lsu (
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
           .ldp_fwd_event         (ldp_fwd_event[pipe]),
-          .ldp_walk_event        (ldp_walk_event[pipe])
+          .ldp_walk_event        (ldp_walk_event[pipe]),
+          .ldp_hint_event        (ldp_hint_event[pipe])
       );
     end
   endgenerate
@@ -752,6 +762,7 @@ module nas_lsu (
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .alloc_sq_head_tag     (alloc_sq_head_tag),
       .stop_valid            (stop_valid),
       .stop_sq_idx           (stop_sq_idx),
       .stop_thread           (stop_thread),
@@ -801,6 +812,10 @@ module nas_lsu (
       .sq_fp_completed_c2    (sq_fp_completed_c2),
       .sq_fp_searched_c2     (sq_fp_searched_c2),
       .sq_filt_cnt_c2        (sq_filt_cnt_c2),
+      .sq_sit_valid_c2       (sq_sit_valid_c2),
+      .sq_sit_idx_c2         (sq_sit_idx_c2),
+      .sq_sit_tag_c2         (sq_sit_tag_c2),
+      .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_search_ptr         (sq_search_ptr),
       .sq_rsearch_valid      (sq_rsearch_valid),
       .sq_rsearch_thread     (sq_rsearch_thread),

@@ -17,6 +17,7 @@ module nas_sq (
     alloc_flush_f1,
     alloc_flush_thread_f1,
     alloc_flush_rob_tag_f1,
+    alloc_sq_head_tag,
     stop_valid,
     stop_sq_idx,
     stop_thread,
@@ -66,6 +67,10 @@ module nas_sq (
     sq_fp_completed_c2,
     sq_fp_searched_c2,
     sq_filt_cnt_c2,
+    sq_sit_valid_c2,
+    sq_sit_idx_c2,
+    sq_sit_tag_c2,
+    sq_sit_mask_c2,
     sq_search_ptr,
     sq_rsearch_valid,
     sq_rsearch_thread,
@@ -118,6 +123,7 @@ module nas_sq (
   input  wire                                alloc_flush_f1;
   input  wire [TID_W-1:0]                    alloc_flush_thread_f1;
   input  wire [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  wire [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
 
   // store operands
   input  wire                                stop_valid;
@@ -184,6 +190,12 @@ module nas_sq (
   output wire [LD_PIPES-1:0]                 sq_fp_completed_c2;
   output wire [LD_PIPES-1:0]                 sq_fp_searched_c2;
   output wire [LD_PIPES*FILTER_CNT_W-1:0]    sq_filt_cnt_c2;
+
+  // store index table reads
+  output wire [LD_PIPES*SIT_WAYS-1:0]        sq_sit_valid_c2;
+  output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
+  output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]  sq_sit_tag_c2;
+  output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0] sq_sit_mask_c2;
 
   // searches
   output wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
@@ -266,6 +278,8 @@ module nas_sq (
   // ===========================================================================
   wire                     addr_wr_a2;
   wire [SQ_IDX_W-1:0]      addr_wr_idx_a2;
+  wire [TID_W-1:0]         addr_thread_a2;
+  wire [TAG_W-1:0]         addr_tag_a2;
   wire [WORD_ADDR_W-1:0]   addr_word_a2;
   wire [FILTER_IDX_W-1:0]  addr_bucket_a2;
   wire [MASK_W-1:0]        addr_mask_a2;
@@ -299,6 +313,8 @@ module nas_sq (
       .stdata_data           (stdata_data),
       .addr_wr_a2            (addr_wr_a2),
       .addr_wr_idx_a2        (addr_wr_idx_a2),
+      .addr_thread_a2        (addr_thread_a2),
+      .addr_tag_a2           (addr_tag_a2),
       .addr_word_a2          (addr_word_a2),
       .addr_bucket_a2        (addr_bucket_a2),
       .addr_mask_a2          (addr_mask_a2),
@@ -707,6 +723,55 @@ module nas_sq (
       .ldp_filt_thread_c1   (ldp_filt_thread_c1),
       .ldp_filt_addr_c1     (ldp_filt_addr_c1),
       .sq_filt_cnt_c2       (sq_filt_cnt_c2)
+  );
+
+  // ===========================================================================
+  // Store index table
+  // ===========================================================================
+  // SC and AMO never enter the table, and a trapped store has no address.
+  localparam SIT_SLOTS = NAS_THREADS * SIT_BUCKETS * SIT_WAYS;
+
+  wire                                  sit_write;
+  wire [SIT_SLOTS-1:0]                  sit_way_valid;
+  wire [SIT_SLOTS*SQ_IDX_W-1:0]         sit_way_idx;
+  wire [SIT_SLOTS*TAG_W-1:0]            sit_way_tag;
+  wire                                  sit_upd_valid;
+  wire [SQ_IDX_W-1:0]                   sit_upd_idx;
+
+  assign sit_write = addr_wr_a2 & ~addr_trap_a2 & ~amo_sq_atomic[addr_wr_idx_a2];
+
+  nas_sq_sit u_sit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .disp_thread          (disp_thread),
+      .alloc_sq_wr_d0       (alloc_sq_wr_d0),
+      .alloc_store_tag_d0   (alloc_store_tag_d0),
+      .alloc_flush_f1       (alloc_flush_f1),
+      .alloc_flush_thread_f1(alloc_flush_thread_f1),
+      .alloc_sq_head_tag    (alloc_sq_head_tag),
+      .sq_flush_kill        (sq_flush_kill),
+      .upd_valid_a2         (sit_write),
+      .upd_thread_a2        (addr_thread_a2),
+      .upd_idx_a2           (addr_wr_idx_a2),
+      .upd_tag_a2           (addr_tag_a2),
+      .upd_bucket_a2        (addr_bucket_a2),
+      .upd_mask_a2          (addr_mask_a2),
+      .free_valid           (free_store),
+      .free_thread          (sq_free_thread),
+      .free_idx             (sq_free_idx),
+      .free_bucket          (free_bucket),
+      .ldp_filt_rd_c1       (ldp_filt_rd_c1),
+      .ldp_filt_thread_c1   (ldp_filt_thread_c1),
+      .ldp_filt_addr_c1     (ldp_filt_addr_c1),
+      .sq_sit_valid_c2      (sq_sit_valid_c2),
+      .sq_sit_idx_c2        (sq_sit_idx_c2),
+      .sq_sit_tag_c2        (sq_sit_tag_c2),
+      .sq_sit_mask_c2       (sq_sit_mask_c2),
+      .sit_way_valid        (sit_way_valid),
+      .sit_way_idx          (sit_way_idx),
+      .sit_way_tag          (sit_way_tag),
+      .sit_upd_valid        (sit_upd_valid),
+      .sit_upd_idx          (sit_upd_idx)
   );
 
 endmodule

@@ -26,6 +26,8 @@ module nas_sq_operand (
     stdata_data,
     addr_wr_a2,
     addr_wr_idx_a2,
+    addr_thread_a2,
+    addr_tag_a2,
     addr_word_a2,
     addr_bucket_a2,
     addr_mask_a2,
@@ -80,6 +82,8 @@ module nas_sq_operand (
   // address write
   output wire                                addr_wr_a2;
   output wire [SQ_IDX_W-1:0]                 addr_wr_idx_a2;
+  output wire [TID_W-1:0]                    addr_thread_a2;
+  output wire [TAG_W-1:0]                    addr_tag_a2;
   output wire [WORD_ADDR_W-1:0]              addr_word_a2;
   output wire [FILTER_IDX_W-1:0]             addr_bucket_a2;
   output wire [MASK_W-1:0]                   addr_mask_a2;
@@ -283,6 +287,8 @@ module nas_sq_operand (
 
   assign addr_wr_a2     = a2_match;
   assign addr_wr_idx_a2 = a2_idx_q;
+  assign addr_thread_a2 = a2_thread_q;
+  assign addr_tag_a2    = a2_entry_tag;
   assign addr_word_a2   = a2_word_addr;
   assign addr_bucket_a2 = a2_bucket;
   assign addr_mask_a2   = a2_mask;

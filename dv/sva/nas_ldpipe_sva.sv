@@ -5,13 +5,6 @@
 module nas_ldpipe_sva (
     clk,
     rst_n,
-    ldop_valid,
-    ldop_lq_idx,
-    ldop_thread,
-    ldop_rob_tag,
-    lq_valid,
-    lq_thread,
-    lq_rob_tag,
     alloc_flush_f1,
     alloc_flush_thread_f1,
     alloc_flush_rob_tag_f1,
@@ -31,10 +24,6 @@ module nas_ldpipe_sva (
     l1ld_req_addr,
     l1ld_req_thread,
     l1ld_req_lock,
-    ldp_ag_wr_a2,
-    ldp_ag_idx_a2,
-    ldp_ag_mask_a2,
-    ldp_ag_trap_a2,
     ldp_filt_rd_c1,
     ldp_fp_c2,
     ldp_fwd_valid_c2,
@@ -51,13 +40,15 @@ module nas_ldpipe_sva (
     ldp_sq_cmp_event,
     ldp_fwd_event,
     ldp_walk_event,
-    a1_pass,
-    a1_base_q,
-    a1_imm_q,
-    a2_addr_q,
-    a2_fault_q,
-    a2_thread_q,
-    a2_rob_tag_q,
+    ldp_hint_event,
+    sq_sit_valid_c2,
+    sq_sit_idx_c2,
+    sq_sit_tag_c2,
+    c2_fp_q,
+    c2_store_tail_q,
+    c2_hint_q,
+    c2_hint_any,
+    c2_hint_tag_q,
     c2_thread_q,
     c2_rob_tag_q,
     c3_thread_q,
@@ -85,13 +76,6 @@ module nas_ldpipe_sva (
   // ===========================================================================
   input  logic                                clk;
   input  logic                                rst_n;
-  input  logic                                ldop_valid;
-  input  logic [LQ_IDX_W-1:0]                 ldop_lq_idx;
-  input  logic [TID_W-1:0]                    ldop_thread;
-  input  logic [ROB_TAG_W-1:0]                ldop_rob_tag;
-  input  logic [LQ_ENTRIES-1:0]               lq_valid;
-  input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
-  input  logic [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
   input  logic                                alloc_flush_f1;
   input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
   input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
@@ -111,10 +95,6 @@ module nas_ldpipe_sva (
   input  logic [PA_W-1:0]                     l1ld_req_addr;
   input  logic [TID_W-1:0]                    l1ld_req_thread;
   input  logic                                l1ld_req_lock;
-  input  logic                                ldp_ag_wr_a2;
-  input  logic [LQ_IDX_W-1:0]                 ldp_ag_idx_a2;
-  input  logic [MASK_W-1:0]                   ldp_ag_mask_a2;
-  input  logic                                ldp_ag_trap_a2;
   input  logic                                ldp_filt_rd_c1;
   input  logic [SQ_ENTRIES-1:0]               ldp_fp_c2;
   input  logic                                ldp_fwd_valid_c2;
@@ -131,13 +111,15 @@ module nas_ldpipe_sva (
   input  logic                                ldp_sq_cmp_event;
   input  logic                                ldp_fwd_event;
   input  logic                                ldp_walk_event;
-  input  logic                                a1_pass;
-  input  logic [VA_W-1:0]                     a1_base_q;
-  input  logic [IMM_W-1:0]                    a1_imm_q;
-  input  logic [PA_W-1:0]                     a2_addr_q;
-  input  logic                                a2_fault_q;
-  input  logic [TID_W-1:0]                    a2_thread_q;
-  input  logic [ROB_TAG_W-1:0]                a2_rob_tag_q;
+  input  logic                                ldp_hint_event;
+  input  logic [SIT_WAYS-1:0]                 sq_sit_valid_c2;
+  input  logic [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
+  input  logic [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
+  input  logic [SQ_ENTRIES-1:0]               c2_fp_q;
+  input  logic [TAG_W-1:0]                    c2_store_tail_q;
+  input  logic                                c2_hint_q;
+  input  logic                                c2_hint_any;
+  input  logic [TAG_W-1:0]                    c2_hint_tag_q;
   input  logic [TID_W-1:0]                    c2_thread_q;
   input  logic [ROB_TAG_W-1:0]                c2_rob_tag_q;
   input  logic [TID_W-1:0]                    c3_thread_q;
@@ -165,6 +147,12 @@ module nas_ldpipe_sva (
            !diff[ROB_TAG_W-1];
   endfunction
 
+  function automatic logic tag_older(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b);
+    logic [TAG_W-1:0] diff;
+    diff = tag_a - tag_b;
+    return diff[TAG_W-1];
+  endfunction
+
   logic res_writes;
   assign res_writes = ldp_res_valid_c3 &&
                       ((ldp_res_kind_c3 == RES_BOUND) || (ldp_res_kind_c3 == RES_TRAP));
@@ -178,12 +166,14 @@ module nas_ldpipe_sva (
   a_cmp_event :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_sq_cmp_event == (ldp_fp_c2 != '0));
 
-  // the FP of the load read in c1, or the FP1 of a walking load
+  // the FP of the load read in c1, or the second store of a walking load:
+  // FP1, or the table's candidate
   a_fp_from_c1 :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldp_fp_c2 != '0 |->
                    ($past(l1ld_req_valid) && ldp_fp_c2 == $past(lq_rd_fp_c1)) ||
-                   ($past(c2_walk_go) && ldp_fp_c2 == $past(c2_fp1_q)));
+                   ($past(c2_walk_go) && !$past(c2_hint_any) && ldp_fp_c2 == $past(c2_fp1_q)) ||
+                   ($past(c2_walk_go) && $past(c2_hint_any) && c2_hint_q));
 
   a_lq_fp_onehot0 :
   assert property (@(posedge clk) disable iff (!rst_n) lq_rd_valid_c1 |-> $onehot0(lq_rd_fp_c1));
@@ -227,6 +217,36 @@ module nas_ldpipe_sva (
                    c4_cancel_q |-> $past(c2_walk_q && (c2_full_forward || c2_partial)));
 
   // ---------------------------------------------------------------------------
+  // Second candidate by address
+  // ---------------------------------------------------------------------------
+  a_hint_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ldp_hint_event == c2_hint_q);
+
+  a_hint_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) c2_hint_q |-> c2_walk_q);
+
+  // the candidate is a way of the load's bucket, older than the load and not
+  // its FP store, and the compare reads the entry that way names
+  a_hint_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_hint_q |->
+                   (sq_sit_valid_c2[0] && ldp_fp_c2[sq_sit_idx_c2[0+:SQ_IDX_W]] &&
+                    c2_hint_tag_q == sq_sit_tag_c2[0+:TAG_W]) ||
+                   (sq_sit_valid_c2[1] && ldp_fp_c2[sq_sit_idx_c2[SQ_IDX_W+:SQ_IDX_W]] &&
+                    c2_hint_tag_q == sq_sit_tag_c2[TAG_W+:TAG_W]));
+
+  a_hint_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_hint_q |-> tag_older(c2_hint_tag_q, c2_store_tail_q) &&
+                                 ($past(c2_fp_q) & ldp_fp_c2) == '0);
+
+  // the table keeps way 0 the younger
+  a_way_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (c2_valid_q || c2_walk_q) && (&sq_sit_valid_c2) |->
+                   tag_older(sq_sit_tag_c2[TAG_W+:TAG_W], sq_sit_tag_c2[0+:TAG_W]));
+
+  // ---------------------------------------------------------------------------
   // Grant parity of the pipe
   // ---------------------------------------------------------------------------
   a_grant_parity :
@@ -267,36 +287,6 @@ module nas_ldpipe_sva (
   a_resp_status :
   assert property (@(posedge clk) disable iff (!rst_n)
                    l1ld_resp_valid |-> l1ld_resp_status inside {LD_RESP_HIT, LD_RESP_MISS, LD_RESP_REPLAY});
-
-  // ---------------------------------------------------------------------------
-  // LQ address write
-  // ---------------------------------------------------------------------------
-  a_ag_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_ag_wr_a2 |-> lq_valid[ldp_ag_idx_a2] &&
-                                    lq_thread[ldp_ag_idx_a2*TID_W+:TID_W] == a2_thread_q &&
-                                    lq_rob_tag[ldp_ag_idx_a2*ROB_TAG_W+:ROB_TAG_W] == a2_rob_tag_q);
-
-  a_ag_from_operand :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_ag_wr_a2 |-> $past(ldop_valid, 2) &&
-                                    ldp_ag_idx_a2 == $past(ldop_lq_idx, 2) &&
-                                    a2_thread_q == $past(ldop_thread, 2) &&
-                                    a2_rob_tag_q == $past(ldop_rob_tag, 2));
-
-  // the carry-select add against a plain 64-bit sum
-  logic [VA_W-1:0] a1_sum;
-  assign a1_sum = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
-
-  a_ag_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   a1_pass |=> a2_addr_q == $past(a1_sum[PA_W-1:0]) &&
-                               a2_fault_q == $past(|a1_sum[VA_W-1:PA_W]));
-
-  a_ag_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_ag_wr_a2 |-> (ldp_ag_trap_a2 ? ldp_ag_mask_a2 == '0 :
-                                     ($countones(ldp_ag_mask_a2) inside {1, 2, 4, 8})));
 
   // ---------------------------------------------------------------------------
   // Stage order
@@ -384,10 +374,6 @@ module nas_ldpipe_sva (
   // ---------------------------------------------------------------------------
   // Nothing names a flushed op from the flush cycle on
   // ---------------------------------------------------------------------------
-  a_flush_ag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ldp_ag_wr_a2 |-> !killed(a2_thread_q, a2_rob_tag_q));
-
   a_flush_req :
   assert property (@(posedge clk) disable iff (!rst_n)
                    l1ld_req_valid |-> !killed(lq_rd_thread_c1, lq_rd_rob_tag_c1));
@@ -406,3 +392,112 @@ module nas_ldpipe_sva (
 endmodule
 
 bind nas_ldpipe nas_ldpipe_sva #(.PIPE_ID(PIPE_ID)) u_sva (.*);
+
+// =============================================================================
+// Address generation
+// =============================================================================
+// Bound into nas_ldpipe_ag, which holds the A0 to A2 stages. It shares this
+// file with the pipe's checker so that every list reading one reads both,
+// hence the lint waiver.
+// verilator lint_off DECLFILENAME
+module nas_ldpipe_ag_sva (
+    clk,
+    rst_n,
+    ldop_valid,
+    ldop_lq_idx,
+    ldop_thread,
+    ldop_rob_tag,
+    lq_valid,
+    lq_thread,
+    lq_rob_tag,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    ldp_ag_wr_a2,
+    ldp_ag_idx_a2,
+    ldp_ag_mask_a2,
+    ldp_ag_trap_a2,
+    a1_pass,
+    a1_base_q,
+    a1_imm_q,
+    a2_addr_q,
+    a2_fault_q,
+    a2_thread_q,
+    a2_rob_tag_q
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  input  logic                                clk;
+  input  logic                                rst_n;
+  input  logic                                alloc_flush_f1;
+  input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
+  input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  logic                                ldop_valid;
+  input  logic [LQ_IDX_W-1:0]                 ldop_lq_idx;
+  input  logic [TID_W-1:0]                    ldop_thread;
+  input  logic [ROB_TAG_W-1:0]                ldop_rob_tag;
+  input  logic [LQ_ENTRIES-1:0]               lq_valid;
+  input  logic [LQ_ENTRIES*TID_W-1:0]         lq_thread;
+  input  logic [LQ_ENTRIES*ROB_TAG_W-1:0]     lq_rob_tag;
+  input  logic                                ldp_ag_wr_a2;
+  input  logic [LQ_IDX_W-1:0]                 ldp_ag_idx_a2;
+  input  logic [MASK_W-1:0]                   ldp_ag_mask_a2;
+  input  logic                                ldp_ag_trap_a2;
+  input  logic                                a1_pass;
+  input  logic [VA_W-1:0]                     a1_base_q;
+  input  logic [IMM_W-1:0]                    a1_imm_q;
+  input  logic [PA_W-1:0]                     a2_addr_q;
+  input  logic                                a2_fault_q;
+  input  logic [TID_W-1:0]                    a2_thread_q;
+  input  logic [ROB_TAG_W-1:0]                a2_rob_tag_q;
+
+  // ---------------------------------------------------------------------------
+  // Flush reference
+  // ---------------------------------------------------------------------------
+  function automatic logic killed(input logic [TID_W-1:0] thread,
+                                  input logic [ROB_TAG_W-1:0] rob_tag);
+    logic [ROB_TAG_W-1:0] diff;
+    diff = rob_tag - $sampled(alloc_flush_rob_tag_f1);
+    return $sampled(alloc_flush_f1) && (thread == $sampled(alloc_flush_thread_f1)) &&
+           !diff[ROB_TAG_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LQ address write
+  // ---------------------------------------------------------------------------
+  a_ag_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> lq_valid[ldp_ag_idx_a2] &&
+                                    lq_thread[ldp_ag_idx_a2*TID_W+:TID_W] == a2_thread_q &&
+                                    lq_rob_tag[ldp_ag_idx_a2*ROB_TAG_W+:ROB_TAG_W] == a2_rob_tag_q);
+
+  a_ag_from_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> $past(ldop_valid, 2) &&
+                                    ldp_ag_idx_a2 == $past(ldop_lq_idx, 2) &&
+                                    a2_thread_q == $past(ldop_thread, 2) &&
+                                    a2_rob_tag_q == $past(ldop_rob_tag, 2));
+
+  // the carry-select add against a plain 64-bit sum
+  logic [VA_W-1:0] a1_sum;
+  assign a1_sum = a1_base_q + {{(VA_W - IMM_W) {a1_imm_q[IMM_W-1]}}, a1_imm_q};
+
+  a_ag_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   a1_pass |=> a2_addr_q == $past(a1_sum[PA_W-1:0]) &&
+                               a2_fault_q == $past(|a1_sum[VA_W-1:PA_W]));
+
+  a_ag_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> (ldp_ag_trap_a2 ? ldp_ag_mask_a2 == '0 :
+                                     ($countones(ldp_ag_mask_a2) inside {1, 2, 4, 8})));
+
+  a_flush_ag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_ag_wr_a2 |-> !killed(a2_thread_q, a2_rob_tag_q));
+
+endmodule
+
+bind nas_ldpipe_ag nas_ldpipe_ag_sva u_sva (.*);

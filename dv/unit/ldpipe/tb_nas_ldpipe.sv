@@ -93,6 +93,13 @@ module tb_nas_ldpipe;
   wire                               ldp_sq_cmp_event;
   wire                               ldp_fwd_event;
   wire                               ldp_walk_event;
+  wire                               ldp_hint_event;
+
+  // The store index table names no way in this test, so every walk takes FP1.
+  wire  [SIT_WAYS-1:0]               sq_sit_valid_c2 = '0;
+  wire  [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2   = '0;
+  wire  [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2   = '0;
+  wire  [SIT_WAYS*MASK_W-1:0]        sq_sit_mask_c2  = '0;
 
   nas_ldpipe #(
       .PIPE_ID(PIPE)
@@ -135,6 +142,10 @@ module tb_nas_ldpipe;
       .sq_fp_completed_c2    (sq_fp_completed_c2),
       .sq_fp_searched_c2     (sq_fp_searched_c2),
       .sq_filt_cnt_c2        (sq_filt_cnt_c2),
+      .sq_sit_valid_c2       (sq_sit_valid_c2),
+      .sq_sit_idx_c2         (sq_sit_idx_c2),
+      .sq_sit_tag_c2         (sq_sit_tag_c2),
+      .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_search_ptr         (sq_search_ptr),
       .amo_lq_lr             (amo_lq_lr),
       .amo_fp_atomic_c2      (amo_fp_atomic_c2),
@@ -173,7 +184,8 @@ module tb_nas_ldpipe;
       .wb_cause              (wb_cause),
       .ldp_sq_cmp_event      (ldp_sq_cmp_event),
       .ldp_fwd_event         (ldp_fwd_event),
-      .ldp_walk_event        (ldp_walk_event)
+      .ldp_walk_event        (ldp_walk_event),
+      .ldp_hint_event        (ldp_hint_event)
   );
 
   initial clk = 1'b0;

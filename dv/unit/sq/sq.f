@@ -5,6 +5,8 @@ rtl/nas_sq_search.v
 rtl/nas_sq_cmpl.v
 rtl/nas_sq_drain.v
 rtl/nas_sq_operand.v
+rtl/nas_alloc_count.v
+rtl/nas_sq_sit.v
 rtl/nas_ag_add.v
 rtl/nas_own_match.v
 rtl/nas_sq.v

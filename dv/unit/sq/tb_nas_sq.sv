@@ -86,6 +86,11 @@ module tb_nas_sq;
   wire  [LD_PIPES-1:0]                 sq_fp_completed_c2;
   wire  [LD_PIPES-1:0]                 sq_fp_searched_c2;
   wire  [LD_PIPES*FILTER_CNT_W-1:0]    sq_filt_cnt_c2;
+  wire  [LD_PIPES*SIT_WAYS-1:0]        sq_sit_valid_c2;
+  wire  [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
+  wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]  sq_sit_tag_c2;
+  wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0] sq_sit_mask_c2;
+  logic [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
   wire  [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
   wire                                 sq_rsearch_valid;
   wire  [TID_W-1:0]                    sq_rsearch_thread;
@@ -136,6 +141,7 @@ module tb_nas_sq;
       .alloc_flush_f1        (alloc_flush_f1),
       .alloc_flush_thread_f1 (alloc_flush_thread_f1),
       .alloc_flush_rob_tag_f1(alloc_flush_rob_tag_f1),
+      .alloc_sq_head_tag     (alloc_sq_head_tag),
       .stop_valid            (stop_valid),
       .stop_sq_idx           (stop_sq_idx),
       .stop_thread           (stop_thread),
@@ -185,6 +191,10 @@ module tb_nas_sq;
       .sq_fp_completed_c2    (sq_fp_completed_c2),
       .sq_fp_searched_c2     (sq_fp_searched_c2),
       .sq_filt_cnt_c2        (sq_filt_cnt_c2),
+      .sq_sit_valid_c2       (sq_sit_valid_c2),
+      .sq_sit_idx_c2         (sq_sit_idx_c2),
+      .sq_sit_tag_c2         (sq_sit_tag_c2),
+      .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_search_ptr         (sq_search_ptr),
       .sq_rsearch_valid      (sq_rsearch_valid),
       .sq_rsearch_thread     (sq_rsearch_thread),
@@ -215,6 +225,15 @@ module tb_nas_sq;
 
   initial clk = 1'b0;
   always #1.25 clk = ~clk;
+
+  // drain position of each thread, as the allocator keeps it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_sq_head_tag <= '0;
+    end else if (sq_free) begin
+      alloc_sq_head_tag[sq_free_thread*TAG_W+:TAG_W] <= alloc_sq_head_tag[sq_free_thread*TAG_W+:TAG_W] + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Scenario knobs

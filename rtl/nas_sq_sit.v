@@ -1,0 +1,441 @@
+// =============================================================================
+// nas_sq_sit.v : store index table, two youngest stores per word hash
+// =============================================================================
+
+module nas_sq_sit (
+    clk,
+    rst_n,
+    disp_thread,
+    alloc_sq_wr_d0,
+    alloc_store_tag_d0,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_sq_head_tag,
+    sq_flush_kill,
+    upd_valid_a2,
+    upd_thread_a2,
+    upd_idx_a2,
+    upd_tag_a2,
+    upd_bucket_a2,
+    upd_mask_a2,
+    free_valid,
+    free_thread,
+    free_idx,
+    free_bucket,
+    ldp_filt_rd_c1,
+    ldp_filt_thread_c1,
+    ldp_filt_addr_c1,
+    sq_sit_valid_c2,
+    sq_sit_idx_c2,
+    sq_sit_tag_c2,
+    sq_sit_mask_c2,
+    sit_way_valid,
+    sit_way_idx,
+    sit_way_tag,
+    sit_upd_valid,
+    sit_upd_idx
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Table geometry
+  // ---------------------------------------------------------------------------
+  localparam SETS      = NAS_THREADS * SIT_BUCKETS;
+  localparam SET_W     = TID_W + SIT_IDX_W;
+  localparam SLOTS     = SETS * SIT_WAYS;
+  localparam KILL_BITS = 64;
+  localparam KILL_W    = 7;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input  wire                                   clk;
+  input  wire                                   rst_n;
+
+  // allocation, for the store tail of each thread
+  input  wire [DISP_SLOTS*TID_W-1:0]            disp_thread;
+  input  wire [DISP_SLOTS-1:0]                  alloc_sq_wr_d0;
+  input  wire [DISP_SLOTS*TAG_W-1:0]            alloc_store_tag_d0;
+
+  // flush and drain position
+  input  wire                                   alloc_flush_f1;
+  input  wire [TID_W-1:0]                       alloc_flush_thread_f1;
+  input  wire [NAS_THREADS*TAG_W-1:0]           alloc_sq_head_tag;
+  input  wire [SQ_ENTRIES-1:0]                  sq_flush_kill;
+
+  // address write of a plain store
+  input  wire                                   upd_valid_a2;
+  input  wire [TID_W-1:0]                       upd_thread_a2;
+  input  wire [SQ_IDX_W-1:0]                    upd_idx_a2;
+  input  wire [TAG_W-1:0]                       upd_tag_a2;
+  input  wire [FILTER_IDX_W-1:0]                upd_bucket_a2;
+  input  wire [MASK_W-1:0]                      upd_mask_a2;
+
+  // drain ack of a plain store
+  input  wire                                   free_valid;
+  input  wire [TID_W-1:0]                       free_thread;
+  input  wire [SQ_IDX_W-1:0]                    free_idx;
+  input  wire [FILTER_IDX_W-1:0]                free_bucket;
+
+  // load pipe reads
+  input  wire [LD_PIPES-1:0]                    ldp_filt_rd_c1;
+  input  wire [LD_PIPES*TID_W-1:0]              ldp_filt_thread_c1;
+  input  wire [LD_PIPES*WORD_ADDR_W-1:0]        ldp_filt_addr_c1;
+  output wire [LD_PIPES*SIT_WAYS-1:0]           sq_sit_valid_c2;
+  output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0]  sq_sit_idx_c2;
+  output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]     sq_sit_tag_c2;
+  output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]    sq_sit_mask_c2;
+
+  // table state for the bound checker
+  output wire [SLOTS-1:0]                       sit_way_valid;
+  output wire [SLOTS*SQ_IDX_W-1:0]              sit_way_idx;
+  output wire [SLOTS*TAG_W-1:0]                 sit_way_tag;
+  output wire                                   sit_upd_valid;
+  output wire [SQ_IDX_W-1:0]                    sit_upd_idx;
+
+  `include "nas_age_fn.vh"
+
+  // The table folds the filter's bucket once more, so stores of one word
+  // share a filter bucket and a table bucket.
+  function automatic [SIT_IDX_W-1:0] sit_fold;
+    input [FILTER_IDX_W-1:0] filter_bucket;
+    begin
+      sit_fold = filter_bucket[SIT_IDX_W-1:0] ^
+          {{(SIT_IDX_W - 1) {1'b0}}, filter_bucket[FILTER_IDX_W-1]};
+    end
+  endfunction
+
+  // ===========================================================================
+  // Way storage
+  // ===========================================================================
+  // Slot (set * SIT_WAYS + way), set = {thread, bucket}. Way 0 holds the
+  // younger store whenever both ways are valid.
+  reg  [SLOTS-1:0]                  way_valid_q;
+  reg  [SLOTS*SQ_IDX_W-1:0]         way_idx_q;
+  reg  [SLOTS*TAG_W-1:0]            way_tag_q;
+  reg  [SLOTS*MASK_W-1:0]           way_mask_q;
+
+  // ===========================================================================
+  // Store tail of each thread
+  // ===========================================================================
+  // A way whose tag is not older than the tail names a store that a flush
+  // removed. The tail follows the allocator: the tag after the youngest
+  // store taken, less the stores a flush removes in f1.
+  reg  [NAS_THREADS*TAG_W-1:0]      tail_q;
+  wire [KILL_W-1:0]                 kill_count;
+
+  nas_alloc_count #(
+      .LEVELS(KILL_W - 1)
+  ) u_kill_count (
+      .bits ({{(KILL_BITS - SQ_ENTRIES) {1'b0}}, sq_flush_kill}),
+      .count(kill_count)
+  );
+
+  genvar thread;
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_tail
+      localparam [TID_W-1:0] THREAD_ID = thread;
+
+      wire take0 = alloc_sq_wr_d0[0] && (disp_thread[0*TID_W+:TID_W] == THREAD_ID);
+      wire take1 = alloc_sq_wr_d0[1] && (disp_thread[1*TID_W+:TID_W] == THREAD_ID);
+      wire flush_here = alloc_flush_f1 && (alloc_flush_thread_f1 == THREAD_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tail_q[thread*TAG_W+:TAG_W] <= {TAG_W{1'b0}};
+        end else if (flush_here) begin
+          tail_q[thread*TAG_W+:TAG_W] <= tail_q[thread*TAG_W+:TAG_W] - kill_count;
+        end else if (take1) begin
+          tail_q[thread*TAG_W+:TAG_W] <= alloc_store_tag_d0[1*TAG_W+:TAG_W] +
+              {{(TAG_W - 1) {1'b0}}, 1'b1};
+        end else if (take0) begin
+          tail_q[thread*TAG_W+:TAG_W] <= alloc_store_tag_d0[0*TAG_W+:TAG_W] +
+              {{(TAG_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Drain release
+  // ===========================================================================
+  wire [SIT_IDX_W-1:0]              free_set_bucket = sit_fold(free_bucket);
+
+  // ===========================================================================
+  // Update register
+  // ===========================================================================
+  // The address write is registered, and the next cycle reads the bucket's
+  // two ways, orders the store against them and writes the bucket back, so
+  // two updates of one bucket in a row need no bypass.
+  reg                               upd_valid_q;
+  reg  [TID_W-1:0]                  upd_thread_q;
+  reg  [SQ_IDX_W-1:0]               upd_idx_q;
+  reg  [TAG_W-1:0]                  upd_tag_q;
+  reg  [SIT_IDX_W-1:0]              upd_bucket_q;
+  reg  [MASK_W-1:0]                 upd_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q  <= 1'b0;
+      upd_thread_q <= {TID_W{1'b0}};
+      upd_idx_q    <= {SQ_IDX_W{1'b0}};
+      upd_tag_q    <= {TAG_W{1'b0}};
+      upd_bucket_q <= {SIT_IDX_W{1'b0}};
+      upd_mask_q   <= {MASK_W{1'b0}};
+    end else begin
+      upd_valid_q <= upd_valid_a2;
+      if (upd_valid_a2) begin
+        upd_thread_q <= upd_thread_a2;
+        upd_idx_q    <= upd_idx_a2;
+        upd_tag_q    <= upd_tag_a2;
+        upd_bucket_q <= sit_fold(upd_bucket_a2);
+        upd_mask_q   <= upd_mask_a2;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bucket read of the update
+  // ===========================================================================
+  wire [SET_W-1:0]                  upd_set = {upd_thread_q, upd_bucket_q};
+  wire [TAG_W-1:0]                  upd_tail = tail_q[upd_thread_q*TAG_W+:TAG_W];
+  wire                              upd_free_here = free_valid && (free_thread == upd_thread_q) &&
+                                                    (free_set_bucket == upd_bucket_q);
+  reg  [SIT_WAYS-1:0]               read_valid;
+  reg  [SIT_WAYS*SQ_IDX_W-1:0]      read_idx;
+  reg  [SIT_WAYS*TAG_W-1:0]         read_tag;
+  reg  [SIT_WAYS*MASK_W-1:0]        read_mask;
+
+  // A way released in this cycle reads as empty.
+  always @(*) begin : p_upd_read
+    integer way;
+    integer slot;
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      slot = upd_set * SIT_WAYS + way;
+      read_idx[way*SQ_IDX_W+:SQ_IDX_W] = way_idx_q[slot*SQ_IDX_W+:SQ_IDX_W];
+      read_tag[way*TAG_W+:TAG_W]       = way_tag_q[slot*TAG_W+:TAG_W];
+      read_mask[way*MASK_W+:MASK_W]    = way_mask_q[slot*MASK_W+:MASK_W];
+      read_valid[way] = way_valid_q[slot] &&
+          !(upd_free_here && (read_idx[way*SQ_IDX_W+:SQ_IDX_W] == free_idx)) &&
+          tag_older(read_tag[way*TAG_W+:TAG_W], upd_tail);
+    end
+  end
+
+  // ===========================================================================
+  // Order the store against the bucket
+  // ===========================================================================
+  // The younger valid way is A and the other B. The table keeps the two
+  // youngest stores, and a store that is older than every way it would sit
+  // beside enters a free way only when it is younger than the floor, the
+  // youngest store of the thread ever evicted or refused. Every resolved
+  // store of a bucket outside its ways is then older than both ways, even
+  // after a flush has emptied a way.
+  reg  [NAS_THREADS-1:0]            floor_valid_q;
+  reg  [NAS_THREADS*TAG_W-1:0]      floor_tag_q;
+
+  wire                              a_valid = read_valid[0] || read_valid[1];
+  wire                              b_valid = read_valid[0] && read_valid[1];
+  wire [SQ_IDX_W-1:0]               a_idx   = read_valid[0] ? read_idx[0+:SQ_IDX_W] :
+                                                              read_idx[SQ_IDX_W+:SQ_IDX_W];
+  wire [TAG_W-1:0]                  a_tag   = read_valid[0] ? read_tag[0+:TAG_W] :
+                                                              read_tag[TAG_W+:TAG_W];
+  wire [MASK_W-1:0]                 a_mask  = read_valid[0] ? read_mask[0+:MASK_W] :
+                                                              read_mask[MASK_W+:MASK_W];
+  wire [SQ_IDX_W-1:0]               b_idx   = read_idx[SQ_IDX_W+:SQ_IDX_W];
+  wire [TAG_W-1:0]                  b_tag   = read_tag[TAG_W+:TAG_W];
+  wire [MASK_W-1:0]                 b_mask  = read_mask[MASK_W+:MASK_W];
+
+  wire                              upd_floor_valid = floor_valid_q[upd_thread_q];
+  wire [TAG_W-1:0]                  upd_floor_tag   = floor_tag_q[upd_thread_q*TAG_W+:TAG_W];
+
+  wire                              above_a  = tag_older(a_tag, upd_tag_q);
+  wire                              above_b  = tag_older(b_tag, upd_tag_q);
+  wire                              floor_ok = !upd_floor_valid || tag_older(upd_floor_tag, upd_tag_q);
+
+  // outcome of the update
+  localparam [1:0] FROM_STORE = 2'd0;
+  localparam [1:0] FROM_A     = 2'd1;
+  localparam [1:0] FROM_B     = 2'd2;
+
+  reg                               new_valid0;
+  reg                               new_valid1;
+  reg  [1:0]                        new_from0;
+  reg  [1:0]                        new_from1;
+  reg                               evict_b;
+  reg                               refuse;
+
+  always @(*) begin
+    new_valid0 = 1'b1;
+    new_valid1 = 1'b1;
+    new_from0  = FROM_A;
+    new_from1  = FROM_STORE;
+    evict_b    = 1'b0;
+    refuse     = 1'b0;
+    if (!a_valid) begin
+      new_from0  = FROM_STORE;
+      new_valid0 = floor_ok;
+      new_valid1 = 1'b0;
+      refuse     = !floor_ok;
+    end else if (above_a) begin
+      new_from0 = FROM_STORE;
+      new_from1 = FROM_A;
+      evict_b   = b_valid;
+    end else if (b_valid) begin
+      new_from1 = above_b ? FROM_STORE : FROM_B;
+      evict_b   = above_b;
+      refuse    = !above_b;
+    end else begin
+      new_valid1 = floor_ok;
+      refuse     = !floor_ok;
+    end
+  end
+
+  // way contents after the update
+  wire [SQ_IDX_W-1:0]               new_idx0  = (new_from0 == FROM_STORE) ? upd_idx_q : a_idx;
+  wire [TAG_W-1:0]                  new_tag0  = (new_from0 == FROM_STORE) ? upd_tag_q : a_tag;
+  wire [MASK_W-1:0]                 new_mask0 = (new_from0 == FROM_STORE) ? upd_mask_q : a_mask;
+  wire [SQ_IDX_W-1:0]               new_idx1  = (new_from1 == FROM_STORE) ? upd_idx_q :
+                                                (new_from1 == FROM_A) ? a_idx : b_idx;
+  wire [TAG_W-1:0]                  new_tag1  = (new_from1 == FROM_STORE) ? upd_tag_q :
+                                                (new_from1 == FROM_A) ? a_tag : b_tag;
+  wire [MASK_W-1:0]                 new_mask1 = (new_from1 == FROM_STORE) ? upd_mask_q :
+                                                (new_from1 == FROM_A) ? a_mask : b_mask;
+
+  // the store that leaves the ways or never enters them
+  wire                              floor_set = upd_valid_q && (evict_b || refuse);
+  wire [TAG_W-1:0]                  floor_cand = evict_b ? b_tag : upd_tag_q;
+
+  // ===========================================================================
+  // Way registers
+  // ===========================================================================
+  // A way is released when its store is acked by the drain or when a flush
+  // has rolled the tail back over it. The update writes its bucket whole.
+  genvar bucket;
+  genvar way;
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_way_thread
+      localparam [TID_W-1:0] THREAD_ID = thread;
+
+      for (bucket = 0; bucket < SIT_BUCKETS; bucket = bucket + 1) begin : g_bucket
+        localparam [SIT_IDX_W-1:0] BUCKET_ID = bucket;
+        localparam integer         SET       = thread * SIT_BUCKETS + bucket;
+
+        wire write_here = upd_valid_q && (upd_thread_q == THREAD_ID) && (upd_bucket_q == BUCKET_ID);
+        wire free_here  = free_valid && (free_thread == THREAD_ID) && (free_set_bucket == BUCKET_ID);
+
+        for (way = 0; way < SIT_WAYS; way = way + 1) begin : g_way
+          localparam integer SLOT = SET * SIT_WAYS + way;
+
+          wire [TAG_W-1:0] tag_here = way_tag_q[SLOT*TAG_W+:TAG_W];
+          wire             freed    = free_here && (way_idx_q[SLOT*SQ_IDX_W+:SQ_IDX_W] == free_idx);
+          wire             flushed  = !tag_older(tag_here, tail_q[thread*TAG_W+:TAG_W]);
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              way_valid_q[SLOT] <= 1'b0;
+            end else if (write_here) begin
+              way_valid_q[SLOT] <= (way == 0) ? new_valid0 : new_valid1;
+            end else if (freed || flushed) begin
+              way_valid_q[SLOT] <= 1'b0;
+            end
+          end
+
+          always @(posedge clk) begin
+            if (write_here) begin
+              way_idx_q[SLOT*SQ_IDX_W+:SQ_IDX_W] <= (way == 0) ? new_idx0 : new_idx1;
+              way_tag_q[SLOT*TAG_W+:TAG_W]       <= (way == 0) ? new_tag0 : new_tag1;
+              way_mask_q[SLOT*MASK_W+:MASK_W]    <= (way == 0) ? new_mask0 : new_mask1;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Floor of each thread
+  // ===========================================================================
+  // The floor is dropped once the drain has passed it, so its tag never
+  // wraps against live stores.
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_floor
+      localparam [TID_W-1:0] THREAD_ID = thread;
+
+      wire set_here = floor_set && (upd_thread_q == THREAD_ID);
+      wire [TAG_W-1:0] floor_here = floor_tag_q[thread*TAG_W+:TAG_W];
+      wire raise    = !floor_valid_q[thread] || tag_older(floor_here, floor_cand);
+      wire passed   = tag_older(floor_here, alloc_sq_head_tag[thread*TAG_W+:TAG_W]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          floor_valid_q[thread]               <= 1'b0;
+          floor_tag_q[thread*TAG_W+:TAG_W]    <= {TAG_W{1'b0}};
+        end else if (set_here) begin
+          floor_valid_q[thread] <= 1'b1;
+          if (raise) begin
+            floor_tag_q[thread*TAG_W+:TAG_W] <= floor_cand;
+          end
+        end else if (passed) begin
+          floor_valid_q[thread] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+  // Read in c1 beside the filter. The registers hold while the pipe reads
+  // nothing, so a walking load keeps its ways for the second compare.
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_read
+      wire [FILTER_IDX_W-1:0]        filter_bucket_c1;
+      wire [SET_W-1:0]               set_c1;
+      reg  [SIT_WAYS-1:0]            valid_c2_q;
+      reg  [SIT_WAYS*SQ_IDX_W-1:0]   idx_c2_q;
+      reg  [SIT_WAYS*TAG_W-1:0]      tag_c2_q;
+      reg  [SIT_WAYS*MASK_W-1:0]     mask_c2_q;
+
+      nas_sq_hash u_hash (
+          .word_addr(ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W]),
+          .bucket   (filter_bucket_c1)
+      );
+
+      assign set_c1 = {ldp_filt_thread_c1[pipe*TID_W+:TID_W], sit_fold(filter_bucket_c1)};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_c2_q <= {SIT_WAYS{1'b0}};
+        end else if (ldp_filt_rd_c1[pipe]) begin
+          valid_c2_q <= way_valid_q[set_c1*SIT_WAYS+:SIT_WAYS];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ldp_filt_rd_c1[pipe]) begin
+          idx_c2_q  <= way_idx_q[set_c1*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W];
+          tag_c2_q  <= way_tag_q[set_c1*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W];
+          mask_c2_q <= way_mask_q[set_c1*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W];
+        end
+      end
+
+      assign sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS]                   = valid_c2_q;
+      assign sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]   = idx_c2_q;
+      assign sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]         = tag_c2_q;
+      assign sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]      = mask_c2_q;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Checker view
+  // ===========================================================================
+  assign sit_way_valid = way_valid_q;
+  assign sit_way_idx   = way_idx_q;
+  assign sit_way_tag   = way_tag_q;
+  assign sit_upd_valid = upd_valid_q;
+  assign sit_upd_idx   = upd_idx_q;
+
+endmodule
