@@ -1039,3 +1039,102 @@ endmodule
 
 bind nas_sq_filter nas_sq_filter_sva u_filter_sva (.*);
 bind nas_sq nas_sq_searched_sva u_searched_sva (.*);
+
+// =============================================================================
+// Store index table
+// =============================================================================
+// Bound into nas_sq, which holds both the entries and the table. A load that
+// forwards from a way of its bucket skips the filter wait on the strength of
+// the invariant below.
+module nas_sq_sit_sva (
+    clk,
+    rst_n,
+    entry_valid,
+    entry_thread,
+    entry_tag,
+    entry_bucket,
+    entry_resolved,
+    amo_sq_atomic,
+    sit_way_valid,
+    sit_way_idx,
+    sit_way_tag,
+    sit_upd_valid,
+    sit_upd_idx
+);
+
+`include "nas_params.vh"
+  localparam SETS  = NAS_THREADS * SIT_BUCKETS;
+  localparam SLOTS = SETS * SIT_WAYS;
+
+  input logic                                  clk;
+  input logic                                  rst_n;
+  input logic [SQ_ENTRIES-1:0]                 entry_valid;
+  input logic [SQ_ENTRIES*TID_W-1:0]           entry_thread;
+  input logic [SQ_ENTRIES*TAG_W-1:0]           entry_tag;
+  input logic [SQ_ENTRIES*FILTER_IDX_W-1:0]    entry_bucket;
+  input logic [SQ_ENTRIES-1:0]                 entry_resolved;
+  input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
+  input logic [SLOTS-1:0]                      sit_way_valid;
+  input logic [SLOTS*SQ_IDX_W-1:0]             sit_way_idx;
+  input logic [SLOTS*TAG_W-1:0]                sit_way_tag;
+  input logic                                  sit_upd_valid;
+  input logic [SQ_IDX_W-1:0]                   sit_upd_idx;
+
+  function automatic logic tag_older(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b);
+    logic [TAG_W-1:0] diff;
+    diff = tag_a - tag_b;
+    return diff[TAG_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Every resolved store outside the ways is older than both
+  // ===========================================================================
+  // A store whose update is still registered is not in the table yet.
+  for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_entry
+    logic [TAG_W-1:0]        tag;
+    logic [FILTER_IDX_W-1:0] filter_bucket;
+    logic [SIT_IDX_W-1:0]    sit_bucket;
+    int                      base;
+    logic                    counted;
+    logic                    in_way;
+    logic                    below;
+
+    always_comb begin
+      tag           = entry_tag[e*TAG_W+:TAG_W];
+      filter_bucket = entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W];
+      sit_bucket    = filter_bucket[SIT_IDX_W-1:0] ^ SIT_IDX_W'(filter_bucket[FILTER_IDX_W-1]);
+      base          = (int'(entry_thread[e*TID_W+:TID_W]) * SIT_BUCKETS + int'(sit_bucket)) * SIT_WAYS;
+      counted       = entry_valid[e] && entry_resolved[e] && !amo_sq_atomic[e] &&
+                      !(sit_upd_valid && (sit_upd_idx == SQ_IDX_W'(e)));
+      in_way        = 1'b0;
+      below         = 1'b1;
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        if (sit_way_valid[base+w]) begin
+          if ((sit_way_idx[(base+w)*SQ_IDX_W+:SQ_IDX_W] == SQ_IDX_W'(e)) &&
+              (sit_way_tag[(base+w)*TAG_W+:TAG_W] == tag)) begin
+            in_way = 1'b1;
+          end else if (!tag_older(tag, sit_way_tag[(base+w)*TAG_W+:TAG_W])) begin
+            below = 1'b0;
+          end
+        end
+      end
+    end
+
+    a_outside_older :
+    assert property (@(posedge clk) disable iff (!rst_n) counted && !in_way |-> below);
+  end
+
+  // ===========================================================================
+  // Way 0 holds the younger store
+  // ===========================================================================
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    a_way_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sit_way_valid[set*SIT_WAYS] && sit_way_valid[set*SIT_WAYS+1] |->
+                     tag_older(sit_way_tag[(set*SIT_WAYS+1)*TAG_W+:TAG_W],
+                               sit_way_tag[set*SIT_WAYS*TAG_W+:TAG_W]));
+  end
+
+endmodule
+
+bind nas_sq nas_sq_sit_sva u_sit_sva (.*);
