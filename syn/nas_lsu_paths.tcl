@@ -15,6 +15,12 @@
 #   lq_oldest     captured by the ordering-flush request registers, behind the
 #                 oldest-flag select
 #   alloc_flush   from the registered flush to the free lists and counts
+#   sit_update    from the store index table's update register, through the
+#                 bucket read and ordering, to the ways
+#   sit_read      captured by a load pipe's read registers of the table, from
+#                 the c1 address through the hash and bucket select
+#   sit_choice    launched by those read registers, through the candidate
+#                 choice and the filter exemption in c2
 
 set named_paths {
   dispatch_d2  {-from {u_pred/*_d2*}}
@@ -24,4 +30,7 @@ set named_paths {
   lq_flags     {-to {u_lq/u_search.g_entry*}}
   lq_oldest    {-to {u_lq/u_ordf.*}}
   alloc_flush  {-from {u_alloc/flush_*f1_q*} -to {u_alloc/*}}
+  sit_update   {-from {u_sq/u_sit.upd_*_q*}}
+  sit_read     {-to {u_sq/u_sit.g_read*}}
+  sit_choice   {-from {u_sq/u_sit.g_read*}}
 }
