@@ -9,10 +9,10 @@ The architecture plan was reviewed before design work by reviewers who took
 no part in it and who had only the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets and reported faults
 they could show with a failing case. A second review of the plan added the
-atomics and reservation cases of Section 3, and the review of a later change
-to the plan the cases of Section 4. Each fix is in the plan and in the
-design, and each row names the test or run that covers it. A row whose test
-does not exist yet says so.
+atomics and reservation cases of Section 3, and the reviews of two later
+changes to the plan the cases of Sections 4 and 5. Each fix is in the plan
+and in the design, and each row names the test or run that covers it. A row
+whose test does not exist yet says so.
 
 2. First review
 ===============
@@ -155,4 +155,50 @@ W6    The search window advances on commit, so a  Throughput    The window cover
       window as deep as the search-to-report                    store's search through its report     committed stores per cycle of each
       latency (8 stores) lets one thread                        and commit back to the window (about  thread, fails below 0.9).
       complete only about 8 stores in 10 cycles.                12 stores).
+====  ==========================================  ============  ====================================  ==========================================
+
+5. Second change review
+=======================
+
+The plan was changed again to choose the second compared store of a walk by
+address, from a store index table, and to widen the filter exemption. The
+change was reviewed in the same way by a reviewer who had no part in it. H2
+was already met by the design and is kept as a test. The following table
+holds the findings.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+H1    List reversal: the load forwards in full    Target miss   The exemption applies to the store    ``walk_address_hint`` (the reversal case,
+      from the table's candidate, a store of the  (97 %, 6      that decided the forward, and also    not yet in the test list of this
+      previous pass, but that store is counted    cycles)       when that store is a way of the       revision), ``replay_list_walk``, and the
+      in the filter together with the current                   load's bucket and the other way does  bound checker's ``a_outside_older`` in
+      pass's store to the word, which is younger                not lie between it and the load. A    every test. The table unit test fails its
+      than the load and searched before it                      per-thread floor keeps a store older  flush and random scenarios without the
+      issues. The only-one-counted exemption                    than an evicted one out of an         floor.
+      fails, and the load waits for the drain                   emptied way, so the table invariant
+      instead of forwarding.                                    holds after flushes.
+H2    A stale way names an entry that now holds   Data          No compare forwards from an SC or     ``walk_address_hint`` (an SC whose
+      an SC of the same thread with its address   corruption    AMO, whichever store it reads, and    reservation is lost and an AMO in a reused
+      and data. A younger load forwards the SC's                the second compare requires the       entry, not in the test list of this
+      data, the SC then fails, and the load                     entry to hold the way's stored tag.   revision), the ``reuse`` scenario of
+      commits a value memory never held.                                                              ``tb_nas_sq_sit`` and ``a_hint_way`` of
+                                                                                                      the load pipe checker.
+H3    Two 4-byte stores of the previous pass to   Target miss   Each way keeps the store's byte       ``walk_address_hint`` (two sub-word stores
+      one 8-byte word: the younger way, bytes 4   (97 %)        mask, and the candidate is the        with loads of each half, not in the test
+      to 7, replaces a correct FP1 for a load of                younger qualifying way whose mask     list of this revision),
+      bytes 0 to 3 in every instance.                           shares a byte with the load's. No     ``replay_partial_overlap``, and the mask
+                                                                address bits are kept.                check of ``tb_nas_sq_sit``.
+H4    Ways kept as bare indices are aged by       Target miss   Each way keeps its store's tag, the   ``tb_nas_sq_sit`` (``reuse``, ``flush``,
+      whatever store holds the entry now, so a    (97 %)        ways are ordered by the stored tags,  ``wrap``, ``drain`` and ``random``),
+      drained and reused entry pushes out the                   the drain ack releases a way, and a   ``replay_list_walk``.
+      right store.                                              flush releases the ways whose tags
+                                                                its tail rollback passes.
+H5    An update that reads the SQ entries to age  Timing        The address write is registered, and  ``make synth`` with the paths
+      the ways needs about 24 gate levels in the                the next cycle reads only the         ``sit_update``, ``sit_read`` and
+      address-write cycle, past 2.5 ns.                         bucket's two ways, orders the store   ``sit_choice``, and the ``b2b`` scenario
+                                                                by the stored tags and writes the     of ``tb_nas_sq_sit``.
+                                                                bucket back, so no bypass is needed.
+                                                                The store is in the table before the
+                                                                filter counts it.
 ====  ==========================================  ============  ====================================  ==========================================

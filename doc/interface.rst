@@ -467,9 +467,11 @@ the load's thread whose address has resolved, the block keeps for each
 hashed 8-byte word (64 buckets per thread) the two youngest, and the second
 compared store is the younger of these that is older than the load, is not
 the first predicted store and writes at least one of the load's bytes.
-Where there is none, it is the second predicted store. A store the thread
-has drained, or one removed by a flush, is never chosen by address, and SC
-and AMO never are. When the first predicted
+Where there is none, it is the second predicted store. A store whose
+address resolves after a younger, undrained store of its thread was dropped
+from the kept stores may be left out of them. A store the thread has
+drained, or one removed by a flush, is never chosen by address, and SC and
+AMO never are. When the first predicted
 store is completed and writes none of the load's bytes, the second is
 compared in the next cycle. When it writes all of them, the load forwards
 from it and writes back five cycles after its select, and when it writes

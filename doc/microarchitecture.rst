@@ -44,13 +44,14 @@ Unit               Contents
                    (resolution and pre-commit searches, recheck marks),
                    coherence search, ordering-flush requests, training
                    requests and the dispatch hold while they train
-``nas_ldpipe``     Load AG, issue stages c1 to c4, L1 request, FP read and
-                   single compare, FP1 compare of the forwarding walk,
-                   merge, alignment, writeback (two instances,
+``nas_ldpipe``     Load AG (``nas_ldpipe_ag``), issue stages c1 to c4, L1
+                   request, FP read and single compare, second compare of
+                   the forwarding walk (the store index table's candidate
+                   or FP1), merge, alignment, writeback (two instances,
                    ``PIPE_ID`` 0 and 1)
 ``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
                    completion, pre-commit search order, commit marking,
-                   drain, searched-store filter
+                   drain, searched-store filter, store index table
 ``nas_amo``        LR/SC reservations, SC and AMO sequencer and ALU, FENCE
                    trackers, load holds, drain, completion and L1 load port
                    0 ownership
@@ -117,11 +118,13 @@ A load with an FP1 walks when its FP store is valid, of its thread,
 completed, and either at another 8-byte word or without a common byte with
 the load. ``nas_lsm`` selected nothing on the pipe in the cycle after the
 load's select, so c1 is empty when the load is in c2, and the c2 registers
-still hold the load one cycle later. The pipe loads the FP1 one-hot into the
-register that drives ``ldp_fp_c2`` and compares the FP1 store with the same
-comparator in that cycle. The pipe does not walk when its c1 holds a load,
-which the skip rules out. No deeper candidate is compared. The following
-table gives the cycles of a walking load selected in cycle t.
+still hold the load one cycle later. The pipe loads the one-hot of the
+second store into the register that drives ``ldp_fp_c2`` and compares that
+store with the same comparator in the next cycle. The second store is the
+store index table's candidate when there is one (Section 3.6), otherwise
+FP1. The pipe does not walk when its c1 holds a load, which the skip rules
+out. The following table gives the cycles of a walking load selected in
+cycle t. FP1 below stands for the second store, whichever chose it.
 
 =====  ======================================================================
 Cycle  Work
@@ -149,6 +152,78 @@ t+3 follows the registered outcome of the FP compare only, which keeps the
 FP1 compare off the writeback enable. Each pipe makes at most one SQ address
 comparison per cycle, and ``ldp_sq_cmp_event`` counts the FP1 compare as
 well.
+
+3.6 Store index table
+---------------------
+
+``nas_sq_sit`` keeps, for each thread, 64 buckets indexed by the filter hash
+of the 8-byte word address folded to six bits (bit 6 is XORed into bit 0),
+so that the stores of one word share a filter bucket and a table bucket. A
+bucket has two ways. The fields of a way are given in the following table.
+Way 0 holds the younger store whenever both ways are valid. The ways take
+5,632 flops, and each thread adds a 7-bit store tail and an 8-bit floor.
+
+==========  =====  ===========================================================
+Field       Bits   Meaning
+==========  =====  ===========================================================
+valid       1      The way names a resolved, undrained store of the thread
+index       6      SQ index of the store
+tag         7      SQ tag of the store, with its wrap bit
+mask        8      Byte mask of the store within its word
+==========  =====  ===========================================================
+
+The table is written from the a2 address write of a store that neither
+traps nor is an SC or AMO. The write is registered, and in the next cycle
+the update reads the two ways of its bucket, counts a way released in the
+same cycle as empty, orders the store against the ways by tag and writes the
+bucket back. A store is therefore in the table two cycles after its address
+write, and its pre-commit search counts it in the filter three cycles after
+the write at the earliest. The update reads and writes its own bucket in
+one cycle, so two address writes to one bucket in consecutive cycles need no
+bypass. The outcomes of an update are given in the following table, with A
+the younger valid way and B the other.
+
+====================================  ========================================
+Bucket before the update              Outcome
+====================================  ========================================
+No valid way                          The store enters way 0 if it is younger
+                                      than the floor, else it is refused
+Store younger than A                  Store and A are kept, B is evicted
+A only, store older than A            The store enters way 1 if it is younger
+                                      than the floor, else it is refused
+A and B, store between them           A and the store are kept, B is evicted
+A and B, store older than both        The store is refused
+====================================  ========================================
+
+A way is released when the drain acks its store (the ack carries the
+store's filter bucket and SQ index), and in the cycle after a flush rolls
+the thread's store tail back over the way's tag. The table keeps its own
+copy of each thread's store tail from the allocation tags and the count of
+entries a flush removes, as ``nas_alloc`` does.
+
+The floor of a thread is the tag of the youngest store the table has evicted
+or refused, and it is dropped once the drain passes it. Without it, a flush
+that empties a way would let an older store enter beside a younger store
+that was evicted before, and a load forwarding from the older one could skip
+a filter wait it needs. With the floor, every resolved, undrained store of a
+bucket outside its ways is older than both ways, which the bound checker
+asserts in every test. The floor is per thread, so a store that resolves
+after a younger store of another bucket was evicted can be refused although
+it is among the two youngest of its own bucket. The table then misses that
+store as a candidate, which costs only the forward.
+
+Each load pipe reads the ways of its bucket in c1 with the filter read
+(``ldp_filt_*_c1``) and registers them. The registers hold while the pipe
+reads nothing, so a walking load keeps its ways for the second compare. In
+the first c2 cycle of a walk, a way qualifies when it is valid, older than
+the load by its store tail, does not name the FP entry and its mask shares a
+byte with the load's. The younger qualifying way is the candidate, and its
+one-hot index and stored tag are registered. The second compare applies every
+check of the FP compare and also requires the entry to hold the stored tag,
+so a way whose entry was drained, flushed or reused costs only the forward.
+The mask overlap is byte-lane logic on the table's copy and makes no SQ
+address comparison. ``ldp_hint_event`` is high in the cycle of a compare of
+a candidate from the table.
 
 4. Interfaces between units
 ===========================
@@ -411,7 +486,10 @@ Signal                        Meaning
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
 ``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
                               outcome)
-``ldp_walk_event``            The comparison of this cycle is an FP1 compare
+``ldp_walk_event``            The comparison of this cycle is the second
+                              compare of a walk
+``ldp_hint_event``            That second compare is of the store index
+                              table's candidate
 ============================  ===============================================
 
 A misaligned LR (``amo_lq_lr`` of its entry) traps with ``CAUSE_ST_MISALIGN``.
@@ -439,6 +517,9 @@ Signal                        Meaning
                               decoder: valid, thread, tag, word address, byte
                               mask, byte-lane data, completed, searched
 ``sq_filt_cnt_c2[p]``         Filter count of the bucket read in c1
+``sq_sit_*_c2[p]``            Valid, SQ index, tag and byte mask of the two
+                              ways of the store index table's bucket read in
+                              c1, held while the pipe reads nothing
 ``sq_search_ptr[t]``          Tag of the next store of thread ``t`` to be
                               pre-commit searched
 ``sq_rsearch_*``              Resolution search (thread, tag, word address,
@@ -468,6 +549,7 @@ Module                Contents
 ``nas_sq_cmpl``       Completion offer
 ``nas_sq_drain``      Drain order, offer and responses
 ``nas_sq_hash``       Filter bucket of a word address
+``nas_sq_sit``        Store index table, its update, releases and read ports
 ====================  =========================================================
 
 An SC or AMO entry (``amo_sq_atomic``) takes part in both searches and in
@@ -663,8 +745,18 @@ thread are still undrained (behind ``amo_sq_drain_tag``) waits until
 ``amo_sq_drain_tag`` reaches the smaller of its store tail and the search
 pointer, then re-issues. A load that forwarded in full does not wait when its
 store is not yet searched, or when the count is one and its store is
-searched. The same exemption applies to a forward from FP1, with FP1's
-searched state.
+searched. The same exemption applies to a forward from FP1 or from the
+table's candidate, with that store's searched state.
+
+A load that forwarded in full is also exempt when its store is a way of the
+bucket it read in c1, matched by the one-hot of the compare and the way's
+stored tag, and the other way does not lie between that store and the load.
+Way 1 is the older, so only way 0 can lie between, and only when it is older
+than the load. Every resolved, undrained store of the bucket outside its ways
+is older than both ways (Section 3.6), and every store counted in the filter
+was written into the table before it was counted, so no counted store of the
+word lies between the forwarding store and the load. The second compare of a
+walk uses the ways and the filter count read at the FP compare.
 
 Each thread has 128 buckets. With 32 buckets and a window of 12 searched
 stores, a load stream with one store in five (``fairness_store_miss`` of
