@@ -15,7 +15,9 @@ module nas_lsm_formal (
     pred_row_d2,
     pred_walk_d2,
     sq_valid,
-    sq_completed
+    sq_completed,
+    amo_load_hold,
+    amo_sel_block
 );
 
 `include "nas_params.vh"
@@ -39,6 +41,8 @@ module nas_lsm_formal (
   input wire [DISP_SLOTS-1:0]            pred_walk_d2;
   input wire [SQ_ENTRIES-1:0]            sq_valid;
   input wire [SQ_ENTRIES-1:0]            sq_completed;
+  input wire [LQ_ENTRIES-1:0]            amo_load_hold;
+  input wire [LD_PIPES-1:0]              amo_sel_block;
 
   // ===========================================================================
   // Design
@@ -64,8 +68,8 @@ module nas_lsm_formal (
       .pred_row_lq_idx_d2(pred_row_lq_idx_d2),
       .pred_row_d2       (pred_row_d2),
       .pred_walk_d2      (pred_walk_d2),
-      .amo_load_hold     ({LQ_ENTRIES{1'b0}}),
-      .amo_sel_block     ({LD_PIPES{1'b0}}),
+      .amo_load_hold     (amo_load_hold),
+      .amo_sel_block     (amo_sel_block),
       .sq_valid          (sq_valid),
       .sq_completed      (sq_completed),
       .lsm_sel_c0        (lsm_sel_c0),
@@ -130,8 +134,9 @@ module nas_lsm_formal (
   // ===========================================================================
   // Reference rows, walk flags and readiness
   // ===========================================================================
-  // A load waits on every predicted store that is valid and not completed.
-  // Slot 0 wins when both slots write one row, as in the design.
+  // A load waits on every predicted store that is valid and not completed,
+  // and a load held by the atomics unit is not ready. Slot 0 wins when both
+  // slots write one row, as in the design.
   wire [SQ_ENTRIES-1:0]           keep = sq_valid & ~sq_completed;
   reg  [LQ_ENTRIES*SQ_ENTRIES-1:0] wait_rows_q;
   reg  [LQ_ENTRIES-1:0]           walk_flags_q;
@@ -156,13 +161,16 @@ module nas_lsm_formal (
 
   always @(*) begin
     for (int e = 0; e < LQ_ENTRIES; e++) begin
-      ready[e] = lq_issue_ok[e] && (wait_rows_q[e*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0;
+      ready[e] = lq_issue_ok[e] && (wait_rows_q[e*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0 &&
+                 !amo_load_hold[e];
     end
   end
 
   // ===========================================================================
   // Oldest ready load per entry, thread presence per pipe
   // ===========================================================================
+  // The order is taken among ready loads, while a pipe blocked by the atomics
+  // unit has no load to offer in that cycle.
   reg [LQ_ENTRIES-1:0]             oldest;
   reg [LD_PIPES*NAS_THREADS-1:0]   has_ready;
   reg [LD_PIPES*NAS_THREADS-1:0]   served;
@@ -178,7 +186,7 @@ module nas_lsm_formal (
       for (int j = i % LD_PIPES; j < LQ_ENTRIES; j += LD_PIPES) begin
         if (ready[j] && lsm_older[i*LQ_ENTRIES+j]) oldest[i] = 1'b0;
       end
-      if (ready[i]) has_ready[(i%LD_PIPES)*NAS_THREADS+thread_q[i]] = 1'b1;
+      if (ready[i] && !amo_sel_block[i%LD_PIPES]) has_ready[(i%LD_PIPES)*NAS_THREADS+thread_q[i]] = 1'b1;
     end
     for (int p = 0; p < LD_PIPES; p++) begin
       for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -196,6 +204,8 @@ module nas_lsm_formal (
   // Select, walk select and thread served per pipe in the previous cycle,
   // the age rows and validity of the previous cycle, the row each new entry
   // must get, and the cycles each entry has waited as the oldest ready load.
+  // A cycle in which the atomics unit blocks the entry's pipe is not counted
+  // and does not end the wait.
   reg [LD_PIPES-1:0]              walk_sel_q;
   reg [LD_PIPES-1:0]              last_served_q;
   reg [LD_PIPES*LQ_ENTRIES-1:0]   sel_prev_q;
@@ -248,7 +258,9 @@ module nas_lsm_formal (
               ((new_bits0_q[e] || new_thread0_q != new_thread1_q) ? '0 : new_bits0_q);
         end
         if (oldest[e] && !selected[e]) begin
-          if (waited_q[e*WAIT_W+:WAIT_W] != '1) waited_q[e*WAIT_W+:WAIT_W] <= waited_q[e*WAIT_W+:WAIT_W] + 1'b1;
+          if (waited_q[e*WAIT_W+:WAIT_W] != '1 && !amo_sel_block[e%LD_PIPES]) begin
+            waited_q[e*WAIT_W+:WAIT_W] <= waited_q[e*WAIT_W+:WAIT_W] + 1'b1;
+          end
         end else begin
           waited_q[e*WAIT_W+:WAIT_W] <= '0;
         end
@@ -311,6 +323,7 @@ module nas_lsm_formal (
         a_sel_onehot : assert ((sel & (sel - 1'b1)) == '0);
         a_sel_valid : assert (lsm_sel_valid_c0[p] == |sel);
         a_walk_skip : assert (!(walk_sel_q[p] && lsm_sel_valid_c0[p]));
+        a_sel_block : assert (!(amo_sel_block[p] && lsm_sel_valid_c0[p]));
         a_grant : assert (lsm_grant_c1[p*LQ_ENTRIES+:LQ_ENTRIES] == sel_prev_q[p*LQ_ENTRIES+:LQ_ENTRIES] &&
                           lsm_grant_valid_c1[p] == sel_valid_prev_q[p]);
         a_work_conserving : assert (!(|has && !walk_sel_q[p] && !lsm_sel_valid_c0[p]));
@@ -337,7 +350,7 @@ module nas_lsm_formal (
   for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_bound
     always @(*) begin
       if (rst_n) begin
-        a_entry_bound : assert (!(oldest[e] && !selected[e] &&
+        a_entry_bound : assert (!(oldest[e] && !selected[e] && !amo_sel_block[e%LD_PIPES] &&
                                   waited_q[e*WAIT_W+:WAIT_W] >= WAIT_W'(SELECT_BOUND - 1)));
       end
     end
@@ -347,19 +360,41 @@ module nas_lsm_formal (
   // Reachability
   // ===========================================================================
   // Run in cover mode, to show that the assumptions leave the cases of the
-  // proof reachable: a select in the last cycle of the bound, a skip while a
-  // load is ready, both threads ready on one pipe, and a full queue.
+  // proof reachable: a select in the last cycle of the bound, also after a
+  // blocked cycle within the wait, a skip while a load is ready, both threads
+  // ready on one pipe, a held load older than a ready one, and a full queue.
+  reg [LQ_ENTRIES-1:0] block_seen_q;
   reg [LQ_ENTRIES-1:0] bound_reached;
+  reg [LQ_ENTRIES-1:0] held_older;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_seen_q <= '0;
+    end else begin
+      for (int e = 0; e < LQ_ENTRIES; e++) begin
+        if (!oldest[e] || selected[e]) block_seen_q[e] <= 1'b0;
+        else if (amo_sel_block[e%LD_PIPES]) block_seen_q[e] <= 1'b1;
+      end
+    end
+  end
 
   always @(*) begin
+    held_older = '0;
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       bound_reached[e] = selected[e] && waited_q[e*WAIT_W+:WAIT_W] == WAIT_W'(SELECT_BOUND - 1);
+      for (int j = 0; j < LQ_ENTRIES; j++) begin
+        if (selected[e] && lsm_older[e*LQ_ENTRIES+j] && lq_issue_ok[j] && amo_load_hold[j]) begin
+          held_older[e] = 1'b1;
+        end
+      end
     end
   end
 
   always @(*) begin
     if (rst_n) begin
       c_bound_reached : cover (|bound_reached);
+      c_bound_after_block : cover (|(bound_reached & block_seen_q));
+      c_held_older : cover (|held_older);
       c_skip_with_ready : cover (walk_sel_q[0] && |has_ready[0+:NAS_THREADS]);
       c_both_threads : cover (&has_ready[NAS_THREADS+:NAS_THREADS]);
       c_queue_full : cover (&valid_q);

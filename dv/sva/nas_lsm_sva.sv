@@ -31,8 +31,10 @@ module nas_lsm_sva (
 
   // Cycles within which the oldest ready load of a thread is selected while
   // it stays ready and oldest on its pipe: a skip, the other thread's walk
-  // load, a second skip, then this load
+  // load, a second skip, then this load. A cycle in which the atomics unit
+  // blocks the pipe is not counted.
   localparam SELECT_BOUND = 4;
+  localparam WAIT_W       = 3;
 
   input wire                             clk;
   input wire                             rst_n;
@@ -106,9 +108,9 @@ module nas_lsm_sva (
     column_error = 1'b0;
 
     for (int i = 0; i < loop_entries; i++) begin
-      // a load held by the atomics unit, or on a pipe it blocks, is not ready
+      // a load held by the atomics unit is not ready
       ready_view[i] = lq_issue_ok[i] && (matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & keep) == '0 &&
-                      !amo_load_hold[i] && !amo_sel_block[i % LD_PIPES];
+                      !amo_load_hold[i];
       if ((matrix_q[i*SQ_ENTRIES+:SQ_ENTRIES] & ~keep_prev) != '0) column_error = 1'b1;
     end
 
@@ -118,7 +120,8 @@ module nas_lsm_sva (
         for (int j = i % LD_PIPES; j < loop_entries; j += LD_PIPES) begin
           if (ready_view[j] && lsm_older[i*LQ_ENTRIES+j]) oldest_view[i] = 1'b0;
         end
-        has_view[(i % LD_PIPES)*NAS_THREADS+int'(lq_thread[i])] = 1'b1;
+        // a pipe blocked by the atomics unit offers no load
+        if (!amo_sel_block[i % LD_PIPES]) has_view[(i % LD_PIPES)*NAS_THREADS+int'(lq_thread[i])] = 1'b1;
       end
     end
 
@@ -168,6 +171,27 @@ module nas_lsm_sva (
   end
 
   // ===========================================================================
+  // Wait of the oldest ready load
+  // ===========================================================================
+  // Cycles an entry has been the oldest ready load of its thread without a
+  // select, not counting the cycles in which its pipe is blocked
+  logic [LQ_ENTRIES*WAIT_W-1:0] waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      for (int e = 0; e < loop_entries; e++) begin
+        if (!oldest_view[e] || lsm_sel_c0[(e % LD_PIPES)*LQ_ENTRIES+e]) begin
+          waited_q[e*WAIT_W+:WAIT_W] <= '0;
+        end else if (!amo_sel_block[e % LD_PIPES] && waited_q[e*WAIT_W+:WAIT_W] != '1) begin
+          waited_q[e*WAIT_W+:WAIT_W] <= waited_q[e*WAIT_W+:WAIT_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Matrices
   // ===========================================================================
   a_column_cleared: assert property (@(posedge clk) disable iff (!rst_n) !column_error);
@@ -198,6 +222,8 @@ module nas_lsm_sva (
           |has_view[pipe*NAS_THREADS+:NAS_THREADS] && !walk_sel_q[pipe] |-> lsm_sel_valid_c0[pipe]);
       a_walk_skip: assert property (@(posedge clk) disable iff (!rst_n)
           walk_sel_q[pipe] |-> !lsm_sel_valid_c0[pipe]);
+      a_sel_block: assert property (@(posedge clk) disable iff (!rst_n)
+          amo_sel_block[pipe] |-> !lsm_sel_valid_c0[pipe]);
       a_grant: assert property (@(posedge clk) disable iff (!rst_n)
           lsm_grant_c1[pipe*LQ_ENTRIES+:LQ_ENTRIES] == $past(lsm_sel_c0[pipe*LQ_ENTRIES+:LQ_ENTRIES]) &&
           lsm_grant_valid_c1[pipe] == $past(lsm_sel_valid_c0[pipe]));
@@ -218,10 +244,11 @@ module nas_lsm_sva (
       localparam PIPE = entry % LD_PIPES;
 
       // an entry that stays the oldest ready load of its thread is selected
-      // within SELECT_BOUND cycles
+      // within SELECT_BOUND cycles of its pipe that are not blocked
       a_entry_bound: assert property (@(posedge clk) disable iff (!rst_n)
-          (oldest_view[entry] && !lsm_sel_c0[PIPE*LQ_ENTRIES+entry]) [* SELECT_BOUND - 1] ##1
-          oldest_view[entry] |-> lsm_sel_c0[PIPE*LQ_ENTRIES+entry]);
+          oldest_view[entry] && !amo_sel_block[PIPE] &&
+          waited_q[entry*WAIT_W+:WAIT_W] >= WAIT_W'(SELECT_BOUND - 1) |->
+          lsm_sel_c0[PIPE*LQ_ENTRIES+entry]);
       a_sel_parity: assert property (@(posedge clk) disable iff (!rst_n)
           !lsm_sel_c0[(LD_PIPES-1-PIPE)*LQ_ENTRIES+entry]);
     end
