@@ -582,3 +582,392 @@ module nas_lq_sva (
 endmodule
 
 bind nas_lq nas_lq_sva u_sva (.*);
+
+// =============================================================================
+// Store searches, marks and flags
+// =============================================================================
+// The checkers of the ordering checker's two units are bound into the units
+// themselves and read only their ports and the pick vector, and share this
+// file so that every list that reads the load queue checker reads them too,
+// hence the lint waiver.
+// verilator lint_off DECLFILENAME
+module nas_lq_search_sva (
+    clk,
+    rst_n,
+    sq_rsearch_valid,
+    sq_rsearch_thread,
+    sq_rsearch_tag,
+    sq_rsearch_addr,
+    sq_rsearch_mask,
+    sq_psearch_valid,
+    sq_psearch_thread,
+    sq_psearch_tag,
+    sq_psearch_addr,
+    sq_psearch_mask,
+    ldp_fwd_hit_c2,
+    ldp_fwd_tag_c2,
+    entry_valid,
+    entry_thread,
+    entry_addr,
+    entry_mask,
+    entry_ag,
+    entry_trap,
+    entry_store_tail,
+    entry_issued,
+    entry_fwd_pending,
+    entry_fwd_valid,
+    entry_fwd_tag,
+    entry_fwd_done,
+    entry_kill,
+    entry_clear,
+    coh_flag,
+    flag_valid,
+    flag_store,
+    flag_coh,
+    mark_valid,
+    search_flag,
+    search_mark,
+    search_thread
+);
+
+`include "nas_params.vh"
+
+  localparam integer SEARCH_PORTS = 2;
+
+  input  logic                                clk;
+  input  logic                                rst_n;
+  input  logic                                sq_rsearch_valid;
+  input  logic [TID_W-1:0]                    sq_rsearch_thread;
+  input  logic [TAG_W-1:0]                    sq_rsearch_tag;
+  input  logic [WORD_ADDR_W-1:0]              sq_rsearch_addr;
+  input  logic [MASK_W-1:0]                   sq_rsearch_mask;
+  input  logic                                sq_psearch_valid;
+  input  logic [TID_W-1:0]                    sq_psearch_thread;
+  input  logic [TAG_W-1:0]                    sq_psearch_tag;
+  input  logic [WORD_ADDR_W-1:0]              sq_psearch_addr;
+  input  logic [MASK_W-1:0]                   sq_psearch_mask;
+  input  logic [LD_PIPES-1:0]                 ldp_fwd_hit_c2;
+  input  logic [LD_PIPES*TAG_W-1:0]           ldp_fwd_tag_c2;
+  input  logic [LQ_ENTRIES-1:0]               entry_valid;
+  input  logic [LQ_ENTRIES*TID_W-1:0]         entry_thread;
+  input  logic [LQ_ENTRIES*PA_W-1:0]          entry_addr;
+  input  logic [LQ_ENTRIES*MASK_W-1:0]        entry_mask;
+  input  logic [LQ_ENTRIES-1:0]               entry_ag;
+  input  logic [LQ_ENTRIES-1:0]               entry_trap;
+  input  logic [LQ_ENTRIES*TAG_W-1:0]         entry_store_tail;
+  input  logic [LQ_ENTRIES-1:0]               entry_issued;
+  input  logic [LQ_ENTRIES-1:0]               entry_fwd_pending;
+  input  logic [LQ_ENTRIES-1:0]               entry_fwd_valid;
+  input  logic [LQ_ENTRIES*TAG_W-1:0]         entry_fwd_tag;
+  input  logic [LQ_ENTRIES-1:0]               entry_fwd_done;
+  input  logic [LQ_ENTRIES-1:0]               entry_kill;
+  input  logic [LQ_ENTRIES-1:0]               entry_clear;
+  input  logic [LQ_ENTRIES-1:0]               coh_flag;
+  input  logic [LQ_ENTRIES-1:0]               flag_valid;
+  input  logic [LQ_ENTRIES-1:0]               flag_store;
+  input  logic [LQ_ENTRIES-1:0]               flag_coh;
+  input  logic [LQ_ENTRIES-1:0]               mark_valid;
+  input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_flag;
+  input  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  search_mark;
+  input  logic [SEARCH_PORTS*TID_W-1:0]       search_thread;
+
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_entries = LQ_ENTRIES;
+
+  // store tag a is older than b
+  function automatic logic tag_before(input logic [TAG_W-1:0] tag_a,
+                                      input logic [TAG_W-1:0] tag_b);
+    logic [TAG_W-1:0] diff;
+    diff = tag_a - tag_b;
+    return diff[TAG_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Loads a search hits
+  // ===========================================================================
+  // Address, thread and age are taken in the search cycle, issue and
+  // forwarding state one cycle later.
+  logic [SEARCH_PORTS-1:0]             port_valid;
+  logic [SEARCH_PORTS*TID_W-1:0]       port_thread;
+  logic [SEARCH_PORTS*TAG_W-1:0]       port_tag;
+  logic [SEARCH_PORTS*WORD_ADDR_W-1:0] port_addr;
+  logic [SEARCH_PORTS*MASK_W-1:0]      port_mask;
+  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  overlap;
+  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  overlap_q;
+  logic [SEARCH_PORTS*TAG_W-1:0]       store_tag_q;
+  logic [SEARCH_PORTS*TID_W-1:0]       store_thread_q;
+  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  want_flag;
+  logic [SEARCH_PORTS*LQ_ENTRIES-1:0]  want_mark;
+
+  assign port_valid  = {sq_psearch_valid, sq_rsearch_valid};
+  assign port_thread = {sq_psearch_thread, sq_rsearch_thread};
+  assign port_tag    = {sq_psearch_tag, sq_rsearch_tag};
+  assign port_addr   = {sq_psearch_addr, sq_rsearch_addr};
+  assign port_mask   = {sq_psearch_mask, sq_rsearch_mask};
+
+  always_comb begin
+    for (int q = 0; q < SEARCH_PORTS; q++) begin
+      for (int e = 0; e < loop_entries; e++) begin
+        overlap[q*LQ_ENTRIES+e] =
+            port_valid[q] && entry_valid[e] && entry_ag[e] && !entry_trap[e] &&
+            entry_thread[e*TID_W+:TID_W] == port_thread[q*TID_W+:TID_W] &&
+            entry_addr[e*PA_W+WORD_OFS_W+:WORD_ADDR_W] == port_addr[q*WORD_ADDR_W+:WORD_ADDR_W] &&
+            (entry_mask[e*MASK_W+:MASK_W] & port_mask[q*MASK_W+:MASK_W]) != '0 &&
+            tag_before(port_tag[q*TAG_W+:TAG_W], entry_store_tail[e*TAG_W+:TAG_W]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_q      <= '0;
+      store_tag_q    <= '0;
+      store_thread_q <= '0;
+    end else begin
+      overlap_q      <= overlap;
+      store_tag_q    <= port_tag;
+      store_thread_q <= port_thread;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < SEARCH_PORTS; q++) begin
+      for (int e = 0; e < loop_entries; e++) begin
+        automatic logic live = entry_valid[e] && !entry_kill[e] && entry_issued[e];
+        automatic logic fwd_older = !entry_fwd_valid[e] ||
+            tag_before(entry_fwd_tag[e*TAG_W+:TAG_W], store_tag_q[q*TAG_W+:TAG_W]);
+        want_flag[q*LQ_ENTRIES+e] = overlap_q[q*LQ_ENTRIES+e] && live && !entry_fwd_pending[e] &&
+                                    fwd_older;
+        want_mark[q*LQ_ENTRIES+e] = overlap_q[q*LQ_ENTRIES+e] && live && entry_fwd_pending[e];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Marks and flags
+  // ===========================================================================
+  // A mark keeps the youngest marking store, the two ports merged first. At
+  // the forward outcome it turns into a flag unless the load forwarded from
+  // that store or a younger one.
+  logic [LQ_ENTRIES-1:0]       ref_mark_q;
+  logic [LQ_ENTRIES*TAG_W-1:0] ref_mark_tag_q;
+  logic [LQ_ENTRIES-1:0]       ref_flag_q;
+  logic [LQ_ENTRIES-1:0]       ref_store_q;
+  logic [LQ_ENTRIES-1:0]       ref_coh_q;
+  logic [LQ_ENTRIES-1:0]       mark_any;
+  logic [LQ_ENTRIES*TAG_W-1:0] mark_youngest;
+  logic [LQ_ENTRIES-1:0]       store_flagged;
+
+  always_comb begin
+    for (int e = 0; e < loop_entries; e++) begin
+      automatic int               pipe     = e % LD_PIPES;
+      automatic logic [TAG_W-1:0] fwd_from = ldp_fwd_tag_c2[pipe*TAG_W+:TAG_W];
+      automatic logic [TAG_W-1:0] new_tag  = '0;
+      automatic logic             new_any  = 1'b0;
+      automatic logic             escaped  = 1'b0;
+
+      for (int q = 0; q < SEARCH_PORTS; q++) begin
+        if (want_mark[q*LQ_ENTRIES+e]) begin
+          if (!new_any || tag_before(new_tag, store_tag_q[q*TAG_W+:TAG_W])) begin
+            new_tag = store_tag_q[q*TAG_W+:TAG_W];
+          end
+          new_any = 1'b1;
+          if (!(ldp_fwd_hit_c2[pipe] && !tag_before(fwd_from, store_tag_q[q*TAG_W+:TAG_W]))) begin
+            escaped = 1'b1;
+          end
+        end
+      end
+      if (ref_mark_q[e] &&
+          !(ldp_fwd_hit_c2[pipe] && !tag_before(fwd_from, ref_mark_tag_q[e*TAG_W+:TAG_W]))) begin
+        escaped = 1'b1;
+      end
+
+      mark_any[e] = ref_mark_q[e] || new_any;
+      if (new_any && (!ref_mark_q[e] || tag_before(ref_mark_tag_q[e*TAG_W+:TAG_W], new_tag))) begin
+        mark_youngest[e*TAG_W+:TAG_W] = new_tag;
+      end else begin
+        mark_youngest[e*TAG_W+:TAG_W] = ref_mark_tag_q[e*TAG_W+:TAG_W];
+      end
+      store_flagged[e] = want_flag[e] || want_flag[LQ_ENTRIES+e] || (entry_fwd_done[e] && escaped);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_mark_q     <= '0;
+      ref_mark_tag_q <= '0;
+      ref_flag_q     <= '0;
+      ref_store_q    <= '0;
+      ref_coh_q      <= '0;
+    end else begin
+      for (int e = 0; e < loop_entries; e++) begin
+        if (entry_clear[e]) begin
+          ref_mark_q[e]  <= 1'b0;
+          ref_flag_q[e]  <= 1'b0;
+          ref_store_q[e] <= 1'b0;
+          ref_coh_q[e]   <= 1'b0;
+        end else begin
+          ref_mark_q[e]  <= mark_any[e] && !entry_fwd_done[e];
+          ref_flag_q[e]  <= ref_flag_q[e] || store_flagged[e] || coh_flag[e];
+          ref_store_q[e] <= ref_store_q[e] || store_flagged[e];
+          ref_coh_q[e]   <= ref_coh_q[e] || coh_flag[e];
+        end
+        ref_mark_tag_q[e*TAG_W+:TAG_W] <= mark_youngest[e*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  a_search_flag_exact: assert property (@(posedge clk) disable iff (!rst_n) search_flag == want_flag);
+  a_search_mark_exact: assert property (@(posedge clk) disable iff (!rst_n) search_mark == want_mark);
+  a_search_thread_port: assert property (@(posedge clk) disable iff (!rst_n)
+      search_thread == store_thread_q);
+  a_mark_exact: assert property (@(posedge clk) disable iff (!rst_n) mark_valid == ref_mark_q);
+  a_flag_exact: assert property (@(posedge clk) disable iff (!rst_n)
+      flag_valid == ref_flag_q && flag_store == ref_store_q && flag_coh == ref_coh_q);
+
+endmodule
+
+bind nas_lq_search nas_lq_search_sva u_sva (.*);
+
+// =============================================================================
+// Oldest flagged load per thread
+// =============================================================================
+module nas_lq_ordf_sva (
+    clk,
+    rst_n,
+    alloc_flush_f1,
+    alloc_flush_thread_f1,
+    alloc_flush_rob_tag_f1,
+    lsm_older,
+    ordf_ready,
+    entry_valid,
+    entry_thread,
+    entry_rob_tag,
+    flag_valid,
+    pick,
+    ordf_valid,
+    ordf_rob_tag,
+    lq_ordf_event
+);
+
+`include "nas_params.vh"
+
+  input  logic                                clk;
+  input  logic                                rst_n;
+  input  logic                                alloc_flush_f1;
+  input  logic [TID_W-1:0]                    alloc_flush_thread_f1;
+  input  logic [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
+  input  logic [LQ_ENTRIES*LQ_ENTRIES-1:0]    lsm_older;
+  input  logic [NAS_THREADS-1:0]              ordf_ready;
+  input  logic [LQ_ENTRIES-1:0]               entry_valid;
+  input  logic [LQ_ENTRIES*TID_W-1:0]         entry_thread;
+  input  logic [LQ_ENTRIES*ROB_TAG_W-1:0]     entry_rob_tag;
+  input  logic [LQ_ENTRIES-1:0]               flag_valid;
+  input  logic [NAS_THREADS*LQ_ENTRIES-1:0]   pick;
+  input  logic [NAS_THREADS-1:0]              ordf_valid;
+  input  logic [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
+  input  logic [NAS_THREADS-1:0]              lq_ordf_event;
+
+  // Loop bound held in a variable, so the simulator keeps the loops rolled
+  int loop_entries = LQ_ENTRIES;
+
+  function automatic logic rob_before(input logic [ROB_TAG_W-1:0] rob_a,
+                                      input logic [ROB_TAG_W-1:0] rob_b);
+    logic [ROB_TAG_W-1:0] diff;
+    diff = rob_a - rob_b;
+    return diff[ROB_TAG_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Oldest valid flagged load of each thread
+  // ===========================================================================
+  logic [LQ_ENTRIES-1:0]             eligible;
+  logic [NAS_THREADS*LQ_ENTRIES-1:0] oldest;
+  logic [NAS_THREADS*ROB_TAG_W-1:0]  oldest_rob_tag;
+  logic [NAS_THREADS-1:0]            flagged;
+
+  assign eligible = flag_valid & entry_valid;
+
+  always_comb begin
+    oldest         = '0;
+    oldest_rob_tag = '0;
+    flagged        = '0;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      for (int e = 0; e < loop_entries; e++) begin
+        if (eligible[e] && entry_thread[e*TID_W+:TID_W] == TID_W'(t)) begin
+          flagged[t] = 1'b1;
+          if ((lsm_older[e*LQ_ENTRIES+:LQ_ENTRIES] & eligible) == '0) begin
+            oldest[t*LQ_ENTRIES+e] = 1'b1;
+            oldest_rob_tag[t*ROB_TAG_W+:ROB_TAG_W] = entry_rob_tag[e*ROB_TAG_W+:ROB_TAG_W];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Request of the next cycle
+  // ===========================================================================
+  // The request is raised while the picked load is still valid, survives the
+  // flush of that cycle, and the thread is not waiting for the flush that
+  // answers its last transfer.
+  logic [NAS_THREADS*LQ_ENTRIES-1:0] oldest_q;
+  logic [NAS_THREADS*ROB_TAG_W-1:0]  oldest_rob_tag_q;
+  logic [NAS_THREADS-1:0]            waiting_q;
+  logic [NAS_THREADS*ROB_TAG_W-1:0]  sent_q;
+  logic [NAS_THREADS-1:0]            answer;
+  logic [NAS_THREADS-1:0]            want_request;
+
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      automatic logic flush_thread = alloc_flush_f1 && alloc_flush_thread_f1 == TID_W'(t);
+      answer[t] = flush_thread && !rob_before(sent_q[t*ROB_TAG_W+:ROB_TAG_W], alloc_flush_rob_tag_f1);
+      want_request[t] = (oldest_q[t*LQ_ENTRIES+:LQ_ENTRIES] & entry_valid) != '0 &&
+                        !(flush_thread && !rob_before(oldest_rob_tag_q[t*ROB_TAG_W+:ROB_TAG_W],
+                                                      alloc_flush_rob_tag_f1)) &&
+                        (!waiting_q[t] || answer[t]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q         <= '0;
+      oldest_rob_tag_q <= '0;
+      waiting_q        <= '0;
+      sent_q           <= '0;
+    end else begin
+      oldest_q         <= oldest;
+      oldest_rob_tag_q <= oldest_rob_tag;
+      waiting_q        <= (want_request & ordf_ready) | (waiting_q & ~answer);
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (want_request[t] && ordf_ready[t]) begin
+          sent_q[t*ROB_TAG_W+:ROB_TAG_W] <= oldest_rob_tag_q[t*ROB_TAG_W+:ROB_TAG_W];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
+    a_pick_oldest: assert property (@(posedge clk) disable iff (!rst_n)
+        pick[t*LQ_ENTRIES+:LQ_ENTRIES] == oldest[t*LQ_ENTRIES+:LQ_ENTRIES] &&
+        $onehot0(oldest[t*LQ_ENTRIES+:LQ_ENTRIES]) &&
+        (oldest[t*LQ_ENTRIES+:LQ_ENTRIES] != '0) == flagged[t]);
+    a_request_exact: assert property (@(posedge clk) disable iff (!rst_n)
+        ordf_valid[t] == want_request[t]);
+    a_request_oldest: assert property (@(posedge clk) disable iff (!rst_n)
+        ordf_valid[t] |-> ordf_rob_tag[t*ROB_TAG_W+:ROB_TAG_W] ==
+                          oldest_rob_tag_q[t*ROB_TAG_W+:ROB_TAG_W]);
+    a_request_event: assert property (@(posedge clk) disable iff (!rst_n)
+        lq_ordf_event[t] == (ordf_valid[t] && ordf_ready[t]));
+  end
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind nas_lq_ordf nas_lq_ordf_sva u_sva (.*);
