@@ -394,7 +394,8 @@ mutants-prove:
 # its status file reads PASS, so a failed, undecided or timed-out proof fails
 # the target. Every file also carries its own time limit, below this one.
 FORMAL_DIR     := $(BUILD)/formal
-FORMAL_PROOFS  := nas_lsm nas_lsm_cover nas_sq_filter nas_own_match nas_alloc_tree
+FORMAL_PROOFS  := nas_lsm nas_lsm_age nas_lsm_cover nas_lq_order nas_lq_order_cover \
+                  nas_sq_filter nas_own_match nas_alloc_tree
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 300
 SBY            ?= sby

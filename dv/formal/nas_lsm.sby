@@ -8,6 +8,7 @@ abc pdr
 [script]
 read_slang --top nas_lsm_formal -I include -I rtl_include nas_lsm.v nas_lsm_formal.sv
 prep -top nas_lsm_formal
+chformal -assert -remove c:*a_age* c:*a_older*
 
 [files]
 include/nas_params.vh     dv/formal/include/nas_params.vh
