@@ -8,6 +8,7 @@ rtl/nas_alloc.v
 rtl/nas_pred.v
 rtl/nas_csr.v
 rtl/nas_lsm.v
+rtl/nas_lq_entry.v
 rtl/nas_lq_search.v
 rtl/nas_lq_coh.v
 rtl/nas_lq_ordf.v

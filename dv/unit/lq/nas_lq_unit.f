@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/nas_lq_entry.v
 rtl/nas_lq_search.v
 rtl/nas_lq_coh.v
 rtl/nas_lq_ordf.v
