@@ -251,6 +251,15 @@ def moved_line(commit, path, number):
     if commit is None:
         return None, ""
     try:
+        # a row moved to a file made after its draw counts from the file's first commit
+        present = subprocess.run(["git", "cat-file", "-e", "%s:%s" % (commit, path)], cwd=ROOT,
+                                 capture_output=True).returncode == 0
+        if not present:
+            added = subprocess.run(["git", "log", "--diff-filter=A", "--format=%H", "--", path], cwd=ROOT,
+                                   capture_output=True, text=True, check=True).stdout.split()
+            if not added:
+                return None, ""
+            commit = added[-1]
         result = subprocess.run(["git", "diff", "-U0", "--no-color", commit, "--", path], cwd=ROOT,
                                 capture_output=True, text=True, check=True)
     except (OSError, subprocess.CalledProcessError):
