@@ -295,6 +295,8 @@ def main():
         print("gen_traces: " + str(error), file=sys.stderr)
         return 1
 
+    # The compiler runs in this folder, so a relative build folder is made absolute
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     failed = 0
     for name in names:

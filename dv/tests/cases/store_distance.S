@@ -3,6 +3,7 @@
 /* ========================================================================== */
 
 #define REPEATS      4
+#define NEAR_PASSES  4
 #define FILLER_BYTES 1024
 
 /* Store to the target, distance - 1 filler stores, then load the target */
@@ -40,10 +41,17 @@ main:
         li      t3, 0x1000
         li      t4, 0
 
+/* Distances within the store queue, run again so that their loads warm up */
+        li      s3, NEAR_PASSES
+.Lnear:
         distance_block 1
         distance_block 8
         distance_block 35
         distance_block 36
+        addi    s3, s3, -1
+        bnez    s3, .Lnear
+
+/* Distances beyond it, once */
         distance_block 37
         distance_block 40
         distance_block 47
