@@ -165,8 +165,9 @@
     bit [63:0] exp_value;
     int        writer;
     bit        warm;
-    bit        seen;
-    bit        fwd_case;
+    longint    first_sel;
+    bit        first_shared;
+    bit        case_live;
     int        named;
     nas_inst   last_inst;
 
@@ -174,6 +175,7 @@
       op_delay   = -1;
       data_delay = -1;
       writer     = -1;
+      first_sel  = -1;
     endfunction
 
     function bit is_mem();

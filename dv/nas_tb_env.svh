@@ -294,7 +294,7 @@
 
       l1.sample_loads();
       rob.sample_writeback();
-      rf.observe(vif.obs_sel, vif.obs_sq_cmp);
+      rf.observe(vif.obs_sel, vif.obs_sq_cmp, vif.obs_fwd);
       rob.sample_completion();
       rob.sample_ordf();
       rob.check_reported_store();
@@ -1138,17 +1138,23 @@
         default: ;
       endcase
       if (trace_name != "") begin
-        real rate;
+        real   rate;
+        string judge;
         if (rf.trace_loads != longint'(trace_loads))
           fail($sformatf("%0d of the %0d loads of the trace were checked", rf.trace_loads,
                          trace_loads));
-        rate = rf.case_n == 0 ? 0.0 : 100.0 * real'(rf.case_fwd) / real'(rf.case_n);
-        $display("FORWARD trace %s: %0d warm forwarding cases, %0d forwarded without an ordering flush (%0.1f%%), %0d missed (target 97%%)",
-                 trace_name, rf.case_n, rf.case_fwd, rate, rf.case_n - rf.case_fwd);
+        rate  = rf.case_n == 0 ? 0.0 : 100.0 * real'(rf.case_fwd) / real'(rf.case_n);
+        if (trace_name == "mixed") judge = "no target";
+        else judge = "target 97%";
+        $display("FORWARD trace %s: %0d warm forwarding cases, %0d forwarded (%0.1f%%), %0d missed (%s)",
+                 trace_name, rf.case_n, rf.case_fwd, rate, rf.case_n - rf.case_fwd, judge);
+        $display("FORWARD trace %s misses: %0d named by an ordering flush, %0d waited for the drain, %0d read the L1 otherwise",
+                 trace_name, rf.case_kind_n[CASE_NAMED], rf.case_kind_n[CASE_DRAIN_WAIT],
+                 rf.case_kind_n[CASE_L1_OTHER]);
         if (trace_name != "mixed") begin
           if (rf.case_n == 0) fail("no warm forwarding case in the trace");
           else if (rate < 97.0)
-            fail($sformatf("%0.1f%% of the warm forwarding cases forwarded without an ordering flush, below the target of 97%%",
+            fail($sformatf("%0.1f%% of the warm forwarding cases forwarded, below the target of 97%%",
                            rate));
         end
       end

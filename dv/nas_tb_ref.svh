@@ -7,6 +7,18 @@
   // Second-store comparisons of each pipe, driven from ldp_walk_event by tb
   logic [1:0] obs_walk_event;
 
+  // Second stores chosen by address, driven from ldp_hint_event by tb when
+  // the design has that net, which also sets obs_hint_on
+  logic [1:0] obs_hint_event;
+  bit         obs_hint_on;
+
+  // Outcomes of a forwarding case of a replayed trace
+  localparam int CASE_FORWARDED  = 0;
+  localparam int CASE_NAMED      = 1;
+  localparam int CASE_DRAIN_WAIT = 2;
+  localparam int CASE_L1_OTHER   = 3;
+  localparam int CASE_KINDS      = 4;
+
   // ===========================================================================
   // Latency figures of one class of loads
   // ===========================================================================
@@ -63,15 +75,23 @@
     // pipe events by cycle
     bit        sel_at[PIPES][longint];
     bit        walk_at[PIPES][longint];
+    bit        hint_at[PIPES][longint];
+    bit        fwd_at[PIPES][longint];
     longint    walk_n[PIPES];
+    longint    hint_n[PIPES];
 
     // per dispatch serial, set at writeback
     longint    exec_sel[int];
     bit        exec_second[int];
+    bit        exec_hint[int];
+
+    // first L1 request of each dispatch of a load, by serial
+    longint    first_req[int];
 
     // forwarding cases of a replayed trace
     longint    case_n;
     longint    case_fwd;
+    longint    case_kind_n[CASE_KINDS];
     longint    trace_loads;
 
     function new(nas_l1 l, nas_stats s);
@@ -90,6 +110,8 @@
       end
       exec_sel.delete();
       exec_second.delete();
+      exec_hint.delete();
+      first_req.delete();
     endfunction
 
     // =========================================================================
@@ -289,9 +311,11 @@
         stats.bump("ref_load_forwarded");
         classify(ld, 1'b1);
       end else if (!any_store && r.status == ST_HIT) classify(ld, 1'b0);
+      count_case(ld);
       exec_sel.delete(ld.serial);
       exec_second.delete(ld.serial);
-      count_case(ld);
+      exec_hint.delete(ld.serial);
+      first_req.delete(ld.serial);
     endfunction
 
     function void classify(nas_inst ld, bit forward);
@@ -326,20 +350,33 @@
     // Executions, measured at writeback
     // =========================================================================
     // Called once a cycle after the writebacks are taken and before commits.
-    function void observe(bit [1:0] sel, bit [1:0] cmp);
+    function void observe(bit [1:0] sel, bit [1:0] cmp, bit [1:0] fwd);
       for (int p = 0; p < PIPES; p++) begin
         if (obs_walk_event[p] !== 1'b0 && obs_walk_event[p] !== 1'b1) begin
           fail($sformatf("ldp_walk_event[%0d] is unknown", p));
           continue;
         end
         if (sel[p]) sel_at[p][cycle] = 1'b1;
+        if (fwd[p]) fwd_at[p][cycle] = 1'b1;
         if (obs_walk_event[p]) begin
           walk_at[p][cycle] = 1'b1;
           walk_n[p]++;
           if (!cmp[p])
             fail($sformatf("pipe %0d compares a second predicted store with ldp_sq_cmp_event low", p));
         end
+        if (!obs_hint_on) continue;
+        if (obs_hint_event[p] !== 1'b0 && obs_hint_event[p] !== 1'b1) begin
+          fail($sformatf("ldp_hint_event[%0d] is unknown", p));
+          continue;
+        end
+        if (obs_hint_event[p]) begin
+          hint_at[p][cycle] = 1'b1;
+          hint_n[p]++;
+          if (!obs_walk_event[p])
+            fail($sformatf("pipe %0d compares a second store chosen by address with ldp_walk_event low", p));
+        end
       end
+      note_requests();
       for (int t = 0; t < THREADS; t++)
         for (int i = 0; i < rob.rob[t].size(); i++) begin
           nas_inst x;
@@ -386,6 +423,7 @@
       longint    s;
       longint    lat;
       bit        second;
+      bit        hint;
       string     chain;
       cur   = x.wb_req;
       chain = $sformatf("%0d", cur.at);
@@ -416,10 +454,15 @@
       s      = cur.at - 1;
       lat    = x.wb_cycle - s;
       second = 1'b0;
+      hint   = 1'b0;
       if (!sel_at[p].exists(s + 1))
-        for (longint c = s + 2; c < x.wb_cycle; c++) if (walk_at[p].exists(c)) second = 1'b1;
+        for (longint c = s + 2; c < x.wb_cycle; c++) begin
+          if (walk_at[p].exists(c)) second = 1'b1;
+          if (hint_at[p].exists(c)) hint = 1'b1;
+        end
       exec_sel[x.serial]    = s;
       exec_second[x.serial] = second;
+      exec_hint[x.serial]   = hint;
       if (lat != 4 && !(lat == 5 && second))
         fail($sformatf("%s wrote back %0d cycles after the first select of its execution on pipe %0d (specified 4, or 5 after a second-store comparison; L1 requests in cycles %s, all hits)",
                        x.describe(), lat, p, chain));
@@ -445,19 +488,98 @@
       stats.bump("ref_final_bytes", n);
     endfunction
 
-    // A warm load whose bytes all come from one store is a forwarding case
-    // when its committed value came from that store while it was still
-    // undrained, or when an ordering flush named it while that store was
-    // still undrained at its first dispatch. A load that read the L1 after
-    // the store had drained is no case. The case counts as forwarded only
-    // when no ordering flush ever named the load.
+    // =========================================================================
+    // Forwarding cases of a replayed trace
+    // =========================================================================
+    // The first L1 request of each dispatch of a load is the first request of
+    // its thread and word after its operand. Another load of the same word
+    // may have made it, so the select taken is never later than the load's
+    // own. At the first of these over all dispatches of a load, a warm load
+    // whose bytes the trace gives to one store of its thread becomes a case
+    // when that store had not been acknowledged by the select.
+    function void note_requests();
+      for (int p = 0; p < PIPES; p++) begin
+        nas_l1_req r;
+        int        t;
+        int        n;
+        int        shared;
+        n = l1.ld_hist[p].size();
+        if (n == 0) continue;
+        r = l1.ld_hist[p][n-1];
+        if (r.at != cycle) continue;
+        t = int'(r.thread);
+        shared = 0;
+        for (int i = 0; i < rob.rob[t].size(); i++) begin
+          nas_inst x;
+          x = rob.rob[t][i];
+          if (!x.is_load() || !x.op_sent || x.op_cycle >= cycle || x.wb_done) continue;
+          if ({x.op.addr[55:3], 3'b000} != r.word) continue;
+          shared++;
+          if (!first_req.exists(x.serial)) first_req[x.serial] = cycle;
+          if (x.op.first_sel < 0) begin
+            nas_inst w;
+            x.op.first_sel = cycle - 1;
+            w = x.op.writer >= 0 ? rob.prog[t][x.op.writer].last_inst : null;
+            x.op.case_live = w != null && !w.acked;
+            x.op.first_shared = shared > 1;
+          end
+        end
+      end
+    endfunction
+
+    function bit fwd_between(int p, longint from, longint to);
+      for (longint c = from; c <= to; c++) if (fwd_at[p].exists(c)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A case counts as forwarded when the committed value came from its
+    // store by a forward (ldp_fwd_event on the pipe of the execution and a
+    // forward latency class) and no ordering flush named the load. A miss
+    // is named by an ordering flush, or waited for the drain (this dispatch
+    // made a request before the store's ack and took its value after it), or
+    // read the L1 otherwise.
     function void count_case(nas_inst ld);
-      if (!ld.op.warm || ld.op.writer < 0) return;
-      if (!ld.forwarded && !(ld.op.named != 0 && ld.op.fwd_case)) return;
+      nas_inst w;
+      int      kind;
+      string   why;
+      if (!ld.op.warm || ld.op.writer < 0 || !ld.op.has_exp) return;
+      if (ld.op.first_sel < 0) begin
+        fail($sformatf("load %s committed with no L1 request seen after its operand",
+                       ld.describe()));
+        return;
+      end
+      if (!ld.op.case_live) return;
+      w = rob.prog[ld.op.thread][ld.op.writer].last_inst;
+      if (ld.op.named != 0) kind = CASE_NAMED;
+      else if (ld.forwarded && exec_sel.exists(ld.serial) &&
+               fwd_between(ld.wb_pipe, exec_sel[ld.serial] + 1, ld.wb_cycle))
+        kind = CASE_FORWARDED;
+      else if (w.acked && ld.wb_req.at > w.ack_cycle && first_req.exists(ld.serial) &&
+               first_req[ld.serial] <= w.ack_cycle)
+        kind = CASE_DRAIN_WAIT;
+      else kind = CASE_L1_OTHER;
+      if (kind == CASE_L1_OTHER && ld.forwarded) stats.bump("ref_case_forward_without_event");
+      if (ld.op.first_shared && kind == CASE_FORWARDED) stats.bump("ref_case_shared_select_forwarded");
+      else if (ld.op.first_shared) stats.bump("ref_case_shared_select_missed");
       case_n++;
-      if (ld.forwarded && ld.op.named == 0) case_fwd++;
-      else if (case_n - case_fwd <= 20)
-        $display("MISS   load %s named by an ordering flush", ld.describe());
+      case_kind_n[kind]++;
+      if (kind == CASE_FORWARDED) begin
+        case_fwd++;
+        return;
+      end
+      if (case_n - case_fwd > 20) return;
+      why = case_kind_name(kind);
+      $display("MISS   load %s %s (first select in cycle %0d, store %s acknowledged in cycle %0d)",
+               ld.describe(), why, ld.op.first_sel, w.describe(), w.acked ? w.ack_cycle : -1);
+    endfunction
+
+    function string case_kind_name(int kind);
+      case (kind)
+        CASE_FORWARDED:  return "forwarded";
+        CASE_NAMED:      return "named by an ordering flush";
+        CASE_DRAIN_WAIT: return "waited for the drain";
+        default:         return "read the L1 otherwise";
+      endcase
     endfunction
 
     function void print_latency();
@@ -466,6 +588,10 @@
       lat_second.print();
       $display("WALK    second-store comparisons pipe 0 %0d, pipe 1 %0d (ldp_walk_event)",
                walk_n[0], walk_n[1]);
+      if (obs_hint_on)
+        $display("HINT    second stores chosen by address pipe 0 %0d, pipe 1 %0d (ldp_hint_event)",
+                 hint_n[0], hint_n[1]);
+      else $display("HINT    ldp_hint_event not observed (testbench built without NAS_HINT_EVENT)");
     endfunction
   endclass
 

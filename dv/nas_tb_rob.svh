@@ -616,12 +616,6 @@
         live[t][op.tag] = x;
         rob[t].push_back(x);
         op.last_inst    = x;
-        if (x.is_load() && !op.seen) begin
-          nas_inst w;
-          op.seen = 1'b1;
-          w = (op.writer >= 0) ? prog[t][op.writer].last_inst : null;
-          op.fwd_case = w != null && !w.acked;
-        end
         disp_ptr[t] = op.index + 1;
         acc_prev[s] = x;
         if (takes_lq(x) || takes_sq(x)) begin
