@@ -463,6 +463,14 @@
       exec_sel[x.serial]    = s;
       exec_second[x.serial] = second;
       exec_hint[x.serial]   = hint;
+
+      // A load whose own request was taken for an older one of its word
+      // gets the select of this execution
+      if (!first_req.exists(x.serial)) begin
+        first_req[x.serial] = cur.at;
+        stats.bump("ref_first_request_at_writeback");
+      end
+      if (x.op.first_sel < 0) first_select(x, s, 1'b1);
       if (lat != 4 && !(lat == 5 && second))
         fail($sformatf("%s wrote back %0d cycles after the first select of its execution on pipe %0d (specified 4, or 5 after a second-store comparison; L1 requests in cycles %s, all hits)",
                        x.describe(), lat, p, chain));
@@ -491,40 +499,47 @@
     // =========================================================================
     // Forwarding cases of a replayed trace
     // =========================================================================
-    // The first L1 request of each dispatch of a load is the first request of
-    // its thread and word after its operand. Another load of the same word
-    // may have made it, so the select taken is never later than the load's
-    // own. At the first of these over all dispatches of a load, a warm load
-    // whose bytes the trace gives to one store of its thread becomes a case
-    // when that store had not been acknowledged by the select.
+    // The ports do not name the load that a request serves. A request of a
+    // thread and word is taken as the first request of the oldest load of
+    // that thread and word that has its operand and no first request in its
+    // dispatch yet, and as a repeat when there is none. At the first of these
+    // over all dispatches of a load, a warm load whose bytes the trace gives
+    // to one store of its thread becomes a case when that store had not been
+    // acknowledged by the select one cycle before.
     function void note_requests();
       for (int p = 0; p < PIPES; p++) begin
         nas_l1_req r;
+        nas_inst   x;
         int        t;
         int        n;
-        int        shared;
+        int        eligible;
         n = l1.ld_hist[p].size();
         if (n == 0) continue;
         r = l1.ld_hist[p][n-1];
         if (r.at != cycle) continue;
-        t = int'(r.thread);
-        shared = 0;
+        t        = int'(r.thread);
+        x        = null;
+        eligible = 0;
         for (int i = 0; i < rob.rob[t].size(); i++) begin
-          nas_inst x;
-          x = rob.rob[t][i];
-          if (!x.is_load() || !x.op_sent || x.op_cycle >= cycle || x.wb_done) continue;
-          if ({x.op.addr[55:3], 3'b000} != r.word) continue;
-          shared++;
-          if (!first_req.exists(x.serial)) first_req[x.serial] = cycle;
-          if (x.op.first_sel < 0) begin
-            nas_inst w;
-            x.op.first_sel = cycle - 1;
-            w = x.op.writer >= 0 ? rob.prog[t][x.op.writer].last_inst : null;
-            x.op.case_live = w != null && !w.acked;
-            x.op.first_shared = shared > 1;
-          end
+          nas_inst y;
+          y = rob.rob[t][i];
+          if (!y.is_load() || !y.op_sent || y.op_cycle >= cycle || y.wb_done) continue;
+          if ({y.op.addr[55:3], 3'b000} != r.word) continue;
+          eligible++;
+          if (x == null && !first_req.exists(y.serial)) x = y;
         end
+        if (x == null) continue;
+        first_req[x.serial] = cycle;
+        if (x.op.first_sel < 0) first_select(x, cycle - 1, eligible > 1);
       end
+    endfunction
+
+    function void first_select(nas_inst x, longint s, bit shared);
+      nas_inst w;
+      x.op.first_sel    = s;
+      x.op.first_shared = shared;
+      w = x.op.writer >= 0 ? rob.prog[x.op.thread][x.op.writer].last_inst : null;
+      x.op.case_live = w != null && !(w.acked && w.ack_cycle <= s);
     endfunction
 
     function bit fwd_between(int p, longint from, longint to);
