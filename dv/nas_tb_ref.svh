@@ -606,7 +606,6 @@
       if (obs_hint_on)
         $display("HINT    second stores chosen by address pipe 0 %0d, pipe 1 %0d (ldp_hint_event)",
                  hint_n[0], hint_n[1]);
-      else $display("HINT    ldp_hint_event not observed (testbench built without NAS_HINT_EVENT)");
     endfunction
   endclass
 
