@@ -7,6 +7,7 @@
   typedef class nas_threads;
   typedef class nas_walk;
   typedef class nas_model_cases;
+  typedef class nas_hint;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -34,6 +35,8 @@
     bit                walk_test;
     bit                atomic;
     nas_model_cases    cases;
+    nas_hint           hint;
+    bit                hint_test;
     bit                cases_test;
     int                seed;
     bit                finished;
@@ -89,6 +92,7 @@
       thr   = new(this);
       walk  = new(this);
       cases = new(this);
+      hint  = new(this);
     endfunction
 
     // =========================================================================
@@ -294,7 +298,7 @@
 
       l1.sample_loads();
       rob.sample_writeback();
-      rf.observe(vif.obs_sel, vif.obs_sq_cmp);
+      rf.observe(vif.obs_sel, vif.obs_sq_cmp, vif.obs_fwd);
       rob.sample_completion();
       rob.sample_ordf();
       rob.check_reported_store();
@@ -578,6 +582,9 @@
           end else if (cases.handles(test)) begin
             cases_test = 1'b1;
             cases.setup(test);
+          end else if (hint.handles(test)) begin
+            hint_test = 1'b1;
+            hint.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -642,6 +649,7 @@
           else if (threads_test) thr.build();
           else if (walk_test) walk.build();
           else if (cases_test) cases.build();
+          else if (hint_test) hint.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -806,6 +814,7 @@
       if (threads_test) thr.early();
       if (walk_test) walk.early();
       if (cases_test) cases.early();
+      if (hint_test) hint.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -823,6 +832,7 @@
       if (threads_test) thr.sample();
       if (walk_test) walk.sample();
       if (cases_test) cases.sample();
+      if (hint_test) hint.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -968,6 +978,7 @@
       if (threads_test && !thr.finished) return 1'b0;
       if (walk_test && !walk.finished) return 1'b0;
       if (cases_test && !cases.finished) return 1'b0;
+      if (hint_test && !hint.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1138,17 +1149,23 @@
         default: ;
       endcase
       if (trace_name != "") begin
-        real rate;
+        real   rate;
+        string judge;
         if (rf.trace_loads != longint'(trace_loads))
           fail($sformatf("%0d of the %0d loads of the trace were checked", rf.trace_loads,
                          trace_loads));
-        rate = rf.case_n == 0 ? 0.0 : 100.0 * real'(rf.case_fwd) / real'(rf.case_n);
-        $display("FORWARD trace %s: %0d warm forwarding cases, %0d forwarded without an ordering flush (%0.1f%%), %0d missed (target 97%%)",
-                 trace_name, rf.case_n, rf.case_fwd, rate, rf.case_n - rf.case_fwd);
+        rate  = rf.case_n == 0 ? 0.0 : 100.0 * real'(rf.case_fwd) / real'(rf.case_n);
+        if (trace_name == "mixed") judge = "no target";
+        else judge = "target 97%";
+        $display("FORWARD trace %s: %0d warm forwarding cases, %0d forwarded (%0.1f%%), %0d missed (%s)",
+                 trace_name, rf.case_n, rf.case_fwd, rate, rf.case_n - rf.case_fwd, judge);
+        $display("FORWARD trace %s misses: %0d named by an ordering flush, %0d waited for the drain, %0d read the L1 otherwise",
+                 trace_name, rf.case_kind_n[CASE_NAMED], rf.case_kind_n[CASE_DRAIN_WAIT],
+                 rf.case_kind_n[CASE_L1_OTHER]);
         if (trace_name != "mixed") begin
           if (rf.case_n == 0) fail("no warm forwarding case in the trace");
           else if (rate < 97.0)
-            fail($sformatf("%0.1f%% of the warm forwarding cases forwarded without an ordering flush, below the target of 97%%",
+            fail($sformatf("%0.1f%% of the warm forwarding cases forwarded, below the target of 97%%",
                            rate));
         end
       end
@@ -1157,6 +1174,7 @@
       if (threads_test) thr.requirements();
       if (walk_test) walk.requirements();
       if (cases_test) cases.requirements();
+      if (hint_test) hint.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 
