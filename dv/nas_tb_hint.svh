@@ -590,7 +590,6 @@
         fail($sformatf("%s: pipe %0d selected a load in the cycle after its select", tag, p));
       if (walk_n != 1)
         fail($sformatf("%s: %0d second-store comparisons on pipe %0d, expected 1", tag, walk_n, p));
-      if (!obs_hint_on) return 1'b0;
       if (hint_n != 1) begin
         fail($sformatf("%s: %0d comparisons of a store chosen by address on pipe %0d, expected 1",
                        tag, hint_n, p));
@@ -674,7 +673,7 @@
         return;
       end
       s1 = ep.get({waiting, ".req"}) - 1;
-      if (obs_hint_on && hints(0, s1 + 2, s1 + 4) + hints(1, s1 + 2, s1 + 4) == 0)
+      if (hints(0, s1 + 2, s1 + 4) + hints(1, s1 + 2, s1 + 4) == 0)
         fail($sformatf("episode %0d (two stores of one word) load %s compared no store chosen by address after its first select (cycle %0d)",
                        ep.index, o.last_inst.describe(), s1));
       if (ep.get({waiting, ".sel"}) > s1) count("scenario_hint_half_waited");
@@ -712,8 +711,6 @@
       if (!finished) fail($sformatf("%0d of %0d episodes ran", cur < 0 ? 0 : cur, eps.size()));
       $display("HINTTEST %s: %0d episodes, %0d reversal loads forwarded from a store chosen by address",
                test, eps.size(), stats.get("scenario_hint_forward_reversal"));
-      if (!obs_hint_on)
-        fail("ldp_hint_event is not observed, because the testbench was built without NAS_HINT_EVENT");
       env.need("scenario_hint_forward_reversal", 1);
       env.need("scenario_hint_reversal_checked", 8);
       env.need("scenario_hint_minimum_checked", 4);

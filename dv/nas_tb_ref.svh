@@ -7,10 +7,8 @@
   // Second-store comparisons of each pipe, driven from ldp_walk_event by tb
   logic [1:0] obs_walk_event;
 
-  // Second stores chosen by address, driven from ldp_hint_event by tb when
-  // the design has that net, which also sets obs_hint_on
+  // Second stores chosen by address, driven from ldp_hint_event by tb
   logic [1:0] obs_hint_event;
-  bit         obs_hint_on;
 
   // Outcomes of a forwarding case of a replayed trace
   localparam int CASE_FORWARDED  = 0;
@@ -364,7 +362,6 @@
           if (!cmp[p])
             fail($sformatf("pipe %0d compares a second predicted store with ldp_sq_cmp_event low", p));
         end
-        if (!obs_hint_on) continue;
         if (obs_hint_event[p] !== 1'b0 && obs_hint_event[p] !== 1'b1) begin
           fail($sformatf("ldp_hint_event[%0d] is unknown", p));
           continue;
@@ -603,9 +600,8 @@
       lat_second.print();
       $display("WALK    second-store comparisons pipe 0 %0d, pipe 1 %0d (ldp_walk_event)",
                walk_n[0], walk_n[1]);
-      if (obs_hint_on)
-        $display("HINT    second stores chosen by address pipe 0 %0d, pipe 1 %0d (ldp_hint_event)",
-                 hint_n[0], hint_n[1]);
+      $display("HINT    second stores chosen by address pipe 0 %0d, pipe 1 %0d (ldp_hint_event)",
+               hint_n[0], hint_n[1]);
     endfunction
   endclass
 

@@ -122,13 +122,7 @@ module tb;
   // package, where the reference model reads it.
   always_comb obs_walk_event = dut.ldp_walk_event;
 
-  // ldp_hint_event comes with the store index table. Until the design has
-  // the net this reference stays out of the build (define NAS_HINT_EVENT to
-  // take it in), and walk_address_hint fails for want of it.
-`ifdef NAS_HINT_EVENT
   always_comb obs_hint_event = dut.ldp_hint_event;
-  initial obs_hint_on = 1'b1;
-`endif
 
   // ===========================================================================
   // Cycle loop
