@@ -335,6 +335,55 @@ synth: check-tools
 	else rm -f $(SYNTH_DIR)/summary.txt; echo "synth: 0 passed, 1 failed"; exit 1; fi
 
 # -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Synthesis as above, then the router under the stock OpenROAD flow with
+# syn/config.mk, at both corners, to a routed and filled design. The target
+# fails on a failed stage, a missing report or an unparsed figure, and on an
+# unrouted net, a router DRC violation or negative slack at either corner.
+# PNR_NETLIST is the routed netlist, for the equivalence check and the
+# netlist simulation.
+PNR_DIR       := $(BUILD)/pnr
+PNR_CONFIG    := syn/config.mk
+PNR_REPORT    := syn/pnr_report.py
+PNR_CORES     ?= 4
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_STAGES    := asap7/$(DUT_TOP)/base
+PNR_RESULTS   := $(PNR_DIR)/results/$(PNR_STAGES)
+PNR_REPORTS   := $(PNR_DIR)/reports/$(PNR_STAGES)
+PNR_LOGS      := $(PNR_DIR)/logs/$(PNR_STAGES)
+PNR_NETLIST   := $(PNR_RESULTS)/6_final.v
+
+.PHONY: layout pnr
+
+pnr: layout
+
+layout: NPROC := $(PNR_CORES)
+layout: check-tools
+	@missing=0; for exe in $(LAYOUT_EXES); do \
+	  command -v $$exe > /dev/null 2>&1 || { echo "missing tool: $$exe"; missing=1; }; \
+	done; [ $$missing -eq 0 ]
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_SYNTH_DIR) $(PNR_RESULTS)
+	@echo '$(call SYNTH_CMD,$(SYNTH_SDC),$(SYNTH_PATHS),$(PNR_SYNTH_DIR))'
+	@start=$$(date +%s); rc=0; \
+	$(call SYNTH_CMD,$(SYNTH_SDC),$(SYNTH_PATHS),$(PNR_SYNTH_DIR)) > $(PNR_SYNTH_DIR)/synth.log 2>&1 || rc=$$?; \
+	echo $$rc > $(PNR_SYNTH_DIR)/synth.rc; echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/synth_seconds.txt
+	@if ! ( $(call SYNTH_VERDICT,$(PNR_SYNTH_DIR)/synth.log,$(PNR_SYNTH_DIR)/synth.rc,$(PNR_SYNTH_DIR)/$(DUT_TOP).v) ); \
+	then tail -n 20 $(PNR_SYNTH_DIR)/synth.log; echo "layout: 0 passed, 1 failed"; exit 1; fi
+	@cp $(PNR_SYNTH_DIR)/$(DUT_TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo '$(call LAYOUT_CMD,$(PNR_DIR),$(PNR_CONFIG),$(PNR_RESULTS),$(PNR_CORES))'
+	@start=$$(date +%s); rc=0; \
+	$(call LAYOUT_CMD,$(PNR_DIR),$(PNR_CONFIG),$(PNR_RESULTS),$(PNR_CORES)) > $(PNR_DIR)/flow.log 2>&1 || rc=$$?; \
+	echo $$rc > $(PNR_DIR)/flow.rc; echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/flow_seconds.txt
+	@if ! ( $(call LAYOUT_VERDICT,$(PNR_DIR)/flow.log,$(PNR_DIR)/flow.rc,$(PNR_LOGS),$(PNR_NETLIST)) ); \
+	then echo "layout: 0 passed, 1 failed"; exit 1; fi
+	@if python3 $(PNR_REPORT) --logs $(PNR_LOGS) --reports $(PNR_REPORTS) \
+	  --synth-seconds $$(cat $(PNR_DIR)/synth_seconds.txt) > $(PNR_DIR)/summary.txt; \
+	then cat $(PNR_DIR)/summary.txt; echo "layout: 1 passed, 0 failed"; \
+	else cat $(PNR_DIR)/summary.txt; echo "layout: 0 passed, 1 failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
 # model/model.mk defines the model target and its rules

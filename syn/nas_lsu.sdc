@@ -34,13 +34,10 @@ set output_max_share 0.30
 set input_min_share  0.02
 set output_min_share 0.0
 
-# The reset carries no input delay, so no path from it is timed. It asserts
-# asynchronously, is released through the two-stage synchronizer, and has no
-# buffer tree before placement.
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max [expr {$input_max_share * $clock_period}] $data_inputs
-set_input_delay -clock clk -min [expr {$input_min_share * $clock_period}] $data_inputs
+set_input_delay -clock clk -max [expr {$input_max_share * $clock_period}] $inputs
+set_input_delay -clock clk -min [expr {$input_min_share * $clock_period}] $inputs
 
 set_output_delay -clock clk -max [expr {$output_max_share * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {$output_min_share * $clock_period}] [all_outputs]
@@ -50,11 +47,15 @@ set_output_delay -clock clk -min [expr {$output_min_share * $clock_period}] [all
 # -----------------------------------------------------------------------------
 # A neighbor drives each input through a buffer of strength 2, and each
 # output sees such a buffer's input and a short wire.
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 1.0 [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
-# None. Every path between the ports and the registers is a single-cycle path
-# of this clock.
+# The reset input asserts asynchronously and is released through the
+# two-stage synchronizer, whose first stage may go metastable by design. No
+# path from it is timed. The synchronized reset that leaves the second stage
+# is an ordinary register path, timed as recovery and removal once layout has
+# built its buffer tree.
+set_false_path -from [get_ports rst_n]
