@@ -1,5 +1,5 @@
 # =============================================================================
-# tools.mk : simulator, elaboration check and synthesis commands
+# tools.mk : simulator, elaboration, synthesis and layout commands
 # =============================================================================
 #
 # Included by the Makefile, which sets DUT_TOP, TB_TOP, RTL_F, RTL_SIM_F, TB_F,
@@ -117,3 +117,38 @@ SYNTH_SUMMARY_CMD = python3 $(SYNTH_SUMMARY) $(1) $(DUT_TOP) $(2)
 # -----------------------------------------------------------------------------
 TOOL_VERSION_CMDS := "$(SIM_EXE) --version" "$(ELAB_EXE) --version" \
                      "$(ROUTER_EXE) --version" "$(EQUIV_EXE) --version"
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The stock OpenROAD flow runs every stage in laypnr, which takes OpenROAD's
+# command line and Tcl. Synthesis is not redone by the flow: the netlist and
+# the SDC are placed as its synthesis results beforehand, and -o on both keeps
+# make from rebuilding them from the RTL. MAKEFLAGS is cleared, so that none
+# of this Makefile's variables reach the flow's.
+LAYOUT_EXES     := $(SYNTH_EXE) $(ROUTER_EXE) klayout
+LAYOUT_ROUTER    = $(shell command -v $(ROUTER_EXE))
+
+# $(call LAYOUT_CMD,WORK,CONFIG,RESULTS,CORES): the flow from the netlist in
+# RESULTS/1_2_yosys.v to GDS, with WORK as its work folder
+LAYOUT_CMD       = MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+                   DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
+                   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYOUT_ROUTER) NUM_CORES=$(4) \
+                   SYNTH_NETLIST_FILES=$(abspath $(3))/1_2_yosys.v \
+                   -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc
+
+# $(call LAYOUT_VERDICT,FLOW_LOG,RC_FILE,LOG_DIR,NETLIST): the flow must have
+# exited 0 and left the routed netlist, every stage log must carry the
+# router's banner, and no log may hold an error or a warning on a constraint
+# (SDC-002 and its kind, or any message that names an SDC file).
+define LAYOUT_VERDICT
+status=0; \
+if [ "$$(cat $(2))" != 0 ]; then echo "layout: the flow exited $$(cat $(2))"; tail -n 20 $(1); status=1; fi; \
+for log in $(3)/2_1_floorplan.log $(3)/3_3_place_gp.log $(3)/4_1_cts.log $(3)/5_2_route.log $(3)/6_report.log; do \
+  if [ ! -s $$log ]; then echo "layout: stage log $$log is missing"; status=1; \
+  elif ! grep -q '^generated-by: $(ROUTER_EXE) ' $$log; then echo "layout: no banner in $$log"; status=1; fi; \
+done; \
+if grep -HE '^\[?ERROR|\[(WARNING|ERROR) SDC-[0-9]+\]|\[(WARNING|ERROR) [A-Z]+-[0-9]+\].*\.sdc' $(3)/*.log; then echo "layout: the logs hold the lines above"; status=1; fi; \
+if [ ! -s $(4) ]; then echo "layout: routed netlist $(4) is missing or empty"; status=1; fi; \
+exit $$status
+endef
