@@ -49,6 +49,10 @@ SIGNOFF_KEYS = (
     "physical_cells",
     "signal_nets",
     "routed_nets",
+    "reset_tree_cells",
+    "reset_tree_levels",
+    "reset_tree_async_pins",
+    "reset_tree_other_loads",
 )
 
 ELAPSED_RE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
@@ -186,7 +190,10 @@ def main():
     print(f"  {'Macros':<28}{figures['macros']}")
     print(f"  {'Design area':<28}{area:.0f} um2")
     print(f"  {'Utilization':<28}{utilization:.0f} %")
-    print(f"  {'Asynchronous pins timed':<28}{figures['async_pins']}")
+    print(f"  {'Set and reset pins':<28}{figures['async_pins']}")
+    print(f"  {'Reset tree':<28}{figures['reset_tree_cells']} buffers and inverters in "
+          f"{figures['reset_tree_levels']} levels to {figures['reset_tree_async_pins']} reset pins, "
+          f"{figures['reset_tree_other_loads']} other loads")
     print()
     print(f"  {'Corner':<8}{'Setup':>10}{'Hold':>10}{'Recovery':>10}{'Removal':>10}"
           f"{'Ends < 0':>12}{'Power':>12}")
@@ -198,7 +205,8 @@ def main():
               + "".join(f"{slacks[corner, name]:>10.1f}"
                         for name in ("setup_slack", "hold_slack", "recovery_slack", "removal_slack"))
               + f"{failing:>12}{power:>9.1f} mW")
-    print(f"  (slack in {unit}, worst of each check; ends < 0 counts setup and hold ends)")
+    print(f"  (slack in {unit}, worst of each check; ends < 0 counts setup and hold ends;")
+    print("  power by the timer's default switching activity, with no simulation)")
     print()
     print("Run time by stage")
     if args.synth_seconds is not None:

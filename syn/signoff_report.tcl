@@ -101,6 +101,58 @@ lappend nas_lines "signal_nets $nas_nets"
 lappend nas_lines "routed_nets $nas_routed"
 
 # -----------------------------------------------------------------------------
+# Reset tree
+# -----------------------------------------------------------------------------
+# Walks from the synchronizer's last stage through buffers and inverters and
+# counts what the tree reaches.
+set nas_sync [get_cells -quiet u_rst_sync/stage2_q*]
+if {[llength $nas_sync] != 1} {
+  error "signoff_report.tcl: the reset synchronizer's last stage is not found"
+}
+set nas_sync [$nas_block findInst [get_full_name $nas_sync]]
+set nas_frontier [list]
+foreach iterm [$nas_sync getITerms] {
+  if {[$iterm isOutputSignal] && [$iterm getNet] ne "NULL"} {
+    lappend nas_frontier [$iterm getNet]
+  }
+}
+set nas_levels 0
+set nas_tree_cells 0
+set nas_tree_pins 0
+set nas_tree_other 0
+while {[llength $nas_frontier] > 0} {
+  set nas_next [list]
+  foreach net $nas_frontier {
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        continue
+      }
+      set load [$iterm getInst]
+      if {[regexp {^(BUF|INV|HB|CKINV)} [[$load getMaster] getName]]} {
+        incr nas_tree_cells
+        foreach output [$load getITerms] {
+          if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
+            lappend nas_next [$output getNet]
+          }
+        }
+      } elseif {[[$iterm getMTerm] getName] in {RESETN SETN}} {
+        incr nas_tree_pins
+      } else {
+        incr nas_tree_other
+      }
+    }
+  }
+  if {[llength $nas_next] > 0} {
+    incr nas_levels
+  }
+  set nas_frontier $nas_next
+}
+lappend nas_lines "reset_tree_cells $nas_tree_cells"
+lappend nas_lines "reset_tree_levels $nas_levels"
+lappend nas_lines "reset_tree_async_pins $nas_tree_pins"
+lappend nas_lines "reset_tree_other_loads $nas_tree_other"
+
+# -----------------------------------------------------------------------------
 # Write
 # -----------------------------------------------------------------------------
 set nas_channel [open $::env(REPORTS_DIR)/nas_signoff.rpt w]
