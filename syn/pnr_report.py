@@ -160,7 +160,7 @@ def number(text, what):
 # Report
 # -----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("--logs", required=True, type=pathlib.Path)
     parser.add_argument("--reports", required=True, type=pathlib.Path)
     parser.add_argument("--synth-seconds", type=float)
