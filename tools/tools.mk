@@ -4,8 +4,8 @@
 #
 # Included by the Makefile, which sets DUT_TOP, TB_TOP, RTL_F, RTL_SIM_F, TB_F,
 # TIMESCALE, RAM_MACRO, RAM_MACRO_V, DUT_CLOCK, DUT_RESET, ELAB_DIR and NPROC,
-# and for synthesis SYNTH_LIBS, SYNTH_MACRO_LIBS, SYNTH_LEFS, SYNTH_DONT_USE
-# and SYNTH_KEEP.
+# for synthesis SYNTH_LIBS, SYNTH_MACRO_LIBS, SYNTH_LEFS, SYNTH_DONT_USE and
+# SYNTH_KEEP, and for layout FLOW_HOME.
 
 # -----------------------------------------------------------------------------
 # Commands
