@@ -638,10 +638,12 @@ between them (part 0, as here) or after them (part 1, walk program 1), and
 switches training off. The address of the unnamed store then comes from six
 cycles before to twelve cycles after the load's operand, so that its searches
 fall before, inside and after the walk. The reference model checks the
-committed value. The test also requires that the first execution compared the
-second predicted store and that the load executed again, by an ordering flush
-or after a wait, and it needs at least four cases of each outcome in each
-part.
+committed value. The test also requires that the first execution compared a
+second store, and that the load either executed again, by an ordering flush
+or after a wait, or forwarded from the unnamed store as the second store
+chosen by address. It needs at least four flushes and four forwards chosen by
+address in each part. Waits no longer occur here, because a store that the
+filter counts is already in the store index table, which then names it.
 
 T10, ordering-flush request after the training write
 ----------------------------------------------------

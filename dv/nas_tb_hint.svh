@@ -524,13 +524,6 @@
     // =========================================================================
     // Checks
     // =========================================================================
-    function int hints(int p, longint from, longint to);
-      int n;
-      n = 0;
-      for (longint c = from; c <= to; c++) if (rf.hint_at[p].exists(c)) n++;
-      return n;
-    endfunction
-
     function int forwards(int p, longint from, longint to);
       int n;
       n = 0;

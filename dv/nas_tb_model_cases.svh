@@ -10,8 +10,9 @@
   // prediction names either between them (part 0) or after them (part 1).
   // That store's address comes from six cycles before to twelve after the
   // load's operand, so its searches fall before, inside and after the walk.
-  // The load must return that store's value, through an ordering flush or a
-  // wait for the drain, whatever it compared.
+  // The load must return that store's value, through an ordering flush, a
+  // wait for the drain, or a forward from it as the second store chosen by
+  // address.
   class nas_model_cases extends nas_walk;
 
     function new(nas_env e);
@@ -185,7 +186,8 @@
     // =========================================================================
     // The committed value is checked by the reference model. Here the case
     // is only classified: the first execution must have compared the second
-    // predicted store, and the load must have executed again.
+    // store, and the load must have executed again unless that comparison
+    // took the store chosen by address.
     function void measure();
       nas_op   o;
       nas_inst x;
@@ -210,6 +212,8 @@
       count({"scenario_model_case_walk_", part});
       if (o.named != 0) count({"scenario_model_case_flushed_", part});
       else if (ep.get("L.sel") > s1) count({"scenario_model_case_waited_", part});
+      else if (hints(0, s1 + 2, s1 + 4) + hints(1, s1 + 2, s1 + 4) != 0)
+        count({"scenario_model_case_by_address_", part});
       else
         fail($sformatf("%s executed once, from a select in cycle %0d, while %s (address in cycle %0d) was undrained",
                        tag, s1, ep.op[unnamed()].last_inst.describe(),
@@ -221,8 +225,8 @@
       if (!finished) fail($sformatf("%0d of %0d episodes ran", cur < 0 ? 0 : cur, eps.size()));
       $display("MODELCASE %s: %0d episodes", test, eps.size());
       env.need("scenario_model_case_flushed_between", 4);
-      env.need("scenario_model_case_waited_between", 4);
+      env.need("scenario_model_case_by_address_between", 4);
       env.need("scenario_model_case_flushed_after", 4);
-      env.need("scenario_model_case_waited_after", 4);
+      env.need("scenario_model_case_by_address_after", 4);
     endfunction
   endclass

@@ -326,6 +326,13 @@
       return n;
     endfunction
 
+    function int hints(int p, longint from, longint to);
+      int n;
+      n = 0;
+      for (longint c = from; c <= to; c++) if (rf.hint_at[p].exists(c)) n++;
+      return n;
+    endfunction
+
     // kind 0: forward from the second predicted store, 1: hit after a
     // second-store comparison, 2: forward from the first predicted store
     // while a second one exists, 3: forward from the only predicted store
