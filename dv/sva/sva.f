@@ -10,3 +10,14 @@ dv/sva/nas_amo_resv_sva.sv
 dv/sva/nas_amo_fence_sva.sv
 dv/sva/nas_amo_hold_sva.sv
 dv/sva/nas_lsu_sva.sv
+dv/sva/nas_lsu_cov.sv
+dv/sva/nas_ldpipe_cov.sv
+dv/sva/nas_lsm_cov.sv
+dv/sva/nas_lq_search_cov.sv
+dv/sva/nas_lq_coh_cov.sv
+dv/sva/nas_alloc_room_cov.sv
+dv/sva/nas_sq_cov.sv
+dv/sva/nas_sq_operand_cov.sv
+dv/sva/nas_sq_drain_cov.sv
+dv/sva/nas_amo_exec_cov.sv
+dv/sva/nas_amo_fence_cov.sv
