@@ -261,9 +261,16 @@ FORCE:
 # not shipped. Runs marked known are not counted, because a failing run stops
 # before it writes its coverage file. Any other run that leaves none fails the
 # target.
+#
+# The cover properties of the bound cover checkers are read from the same
+# files. Every point of the test plan's cover-point table must be hit, unless
+# the plan lists it as unreachable with its reason, and the hits of each go to
+# points.txt. Lines, branches and points are all reported before the verdict.
 COV_DIR       := $(BUILD)/coverage
 COV_BIN       := $(COV_DIR)/obj/tb_cov
 COV_MIN       := 90
+COV_PLAN      := dv/README.rst
+COV_POINTS    := python3 dv/cover_points.py
 LCOV          := lcov --rc branch_coverage=1 --quiet
 COV_BUILD     := $(subst --Mdir $(VL_DIR)/obj -o tb_sim,--Mdir $(COV_DIR)/obj -o tb_cov,$(VL_BUILD)) \
                  --coverage-line --coverage-user
@@ -287,13 +294,17 @@ coverage: check-tools
 	@$(LCOV) --extract $(COV_DIR)/all.info '*rtl/*' -o $(COV_DIR)/rtl_all.info
 	@$(LCOV) --remove $(COV_DIR)/rtl_all.info '*rtl/sim/*' -o $(COV_DIR)/rtl.info
 	@lcov --rc branch_coverage=1 --summary $(COV_DIR)/rtl.info > $(COV_DIR)/summary.txt 2>&1
-	@awk -v min=$(COV_MIN) ' \
+	@status=0; \
+	awk -v min=$(COV_MIN) ' \
 	  /^ *lines\.*:/    { sub(/%/, "", $$2); lines = $$2; seen++ } \
 	  /^ *branches\.*:/ { sub(/%/, "", $$2); branches = $$2; seen++ } \
 	  END { if (seen != 2) { print "coverage: summary not parsed"; exit 1 } \
 	        ok = (lines + 0 >= min && branches + 0 >= min); \
 	        printf "coverage: RTL lines %s %%, branches %s %% (target %s %% each)\n", lines, branches, min; \
-	        exit !ok }' $(COV_DIR)/summary.txt
+	        exit !ok }' $(COV_DIR)/summary.txt || status=1; \
+	$(COV_POINTS) --plan $(COV_PLAN) --table $(COV_DIR)/points.txt \
+	  $$(awk -v dir=$(COV_DIR)/runs '{ print dir "/" $$1 "." $$2 ".dat" }' $(COV_DIR)/runs.txt) || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Elaboration check
