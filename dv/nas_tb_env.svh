@@ -7,6 +7,7 @@
   typedef class nas_threads;
   typedef class nas_walk;
   typedef class nas_model_cases;
+  typedef class nas_cover_cases;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -35,6 +36,8 @@
     bit                atomic;
     nas_model_cases    cases;
     bit                cases_test;
+    nas_cover_cases    cover_cases;
+    bit                cover_cases_test;
     int                seed;
     bit                finished;
 
@@ -89,6 +92,7 @@
       thr   = new(this);
       walk  = new(this);
       cases = new(this);
+      cover_cases = new(this);
     endfunction
 
     // =========================================================================
@@ -578,6 +582,9 @@
           end else if (cases.handles(test)) begin
             cases_test = 1'b1;
             cases.setup(test);
+          end else if (cover_cases.handles(test)) begin
+            cover_cases_test = 1'b1;
+            cover_cases.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -642,6 +649,7 @@
           else if (threads_test) thr.build();
           else if (walk_test) walk.build();
           else if (cases_test) cases.build();
+          else if (cover_cases_test) cover_cases.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -806,6 +814,7 @@
       if (threads_test) thr.early();
       if (walk_test) walk.early();
       if (cases_test) cases.early();
+      if (cover_cases_test) cover_cases.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -823,6 +832,7 @@
       if (threads_test) thr.sample();
       if (walk_test) walk.sample();
       if (cases_test) cases.sample();
+      if (cover_cases_test) cover_cases.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -968,6 +978,7 @@
       if (threads_test && !thr.finished) return 1'b0;
       if (walk_test && !walk.finished) return 1'b0;
       if (cases_test && !cases.finished) return 1'b0;
+      if (cover_cases_test && !cover_cases.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1157,6 +1168,7 @@
       if (threads_test) thr.requirements();
       if (walk_test) walk.requirements();
       if (cases_test) cases.requirements();
+      if (cover_cases_test) cover_cases.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

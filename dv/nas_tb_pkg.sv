@@ -15,5 +15,6 @@ package nas_tb_pkg;
   `include "nas_tb_threads.svh"
   `include "nas_tb_walk.svh"
   `include "nas_tb_model_cases.svh"
+  `include "nas_tb_cover.svh"
 
 endpackage
