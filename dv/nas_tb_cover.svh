@@ -3,14 +3,18 @@
 // =============================================================================
 
   // ===========================================================================
-  // Tests of FENCE sets and of a predictor clear during a training
+  // Tests of FENCE sets, a predictor clear during a training and an SC after
+  // a flushed LR
   // ===========================================================================
   // fence_sets runs a whole program per thread, with every predecessor and
-  // successor set as its FENCEs and some FENCEs in pairs. clear_in_training
-  // runs episodes of the walk test flow: a store whose address comes late
-  // makes its load violate, and clear-now is written in one of the cycles
-  // after the ordering-flush request, while the thread's dispatch is held
-  // for the training.
+  // successor set as its FENCEs and some FENCEs in pairs. The other two run
+  // episodes of the walk test flow. In clear_in_training a store whose
+  // address comes late makes its load violate, and clear-now is written in
+  // one of the cycles after the ordering-flush request, while the thread's
+  // dispatch is held for the training. In sc_after_flushed_lr an LR misses
+  // and is flushed before its fill, and the thread goes on with an SC of the
+  // same word, as a core does after a wrong path. The reservation set by the
+  // LR's request then holds a line that is absent.
   class nas_cover_cases extends nas_walk;
 
     // ordering-flush request and dispatch ready of the episode's thread
@@ -22,7 +26,7 @@
     endfunction
 
     function bit handles(string name);
-      return name inside {"fence_sets", "clear_in_training"};
+      return name inside {"fence_sets", "clear_in_training", "sc_after_flushed_lr"};
     endfunction
 
     // =========================================================================
@@ -38,6 +42,10 @@
       end
       super.setup(name);
       knobs.poll_sq_cmp = 1'b0;
+      if (name == "sc_after_flushed_lr") begin
+        knobs.fill_delay_min = 60;
+        knobs.fill_delay_max = 60;
+      end
     endfunction
 
     function void build();
@@ -53,7 +61,8 @@
           finished = 1'b1;
           return;
         end
-        "clear_in_training": build_clear_in_training();
+        "clear_in_training":   build_clear_in_training();
+        "sc_after_flushed_lr": build_sc_after_lr();
         default: fail($sformatf("no cover script for %s", test));
       endcase
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
@@ -168,6 +177,106 @@
     endfunction
 
     // =========================================================================
+    // SC after a flushed LR
+    // =========================================================================
+    // Variant 0 leaves the SC alone: its drain misses, it waits for the fill
+    // with the reservation held and is sent again. Variant 1 invalidates the
+    // line with a write of the other core four cycles after the SC's first
+    // drain, while it waits for the fill, so the SC fails without a resend.
+    // The flush cuts the thread's program after the LR, so each episode puts
+    // its LR when it starts.
+    function void build_sc_after_lr();
+      for (int r = 0; r < 2; r++)
+        for (int t = 0; t < THREADS; t++)
+          for (int v = 0; v < 2; v++) begin
+            nas_episode e;
+            e = open_episode(v);
+            e.at["thread"] = longint'(t);
+          end
+    endfunction
+
+    function void start_sc_after_lr();
+      nas_atomic_op a;
+      int           t;
+      t = int'(ep.get("thread"));
+      for (int u = 0; u < THREADS; u++) ep.first[u] = rob.prog[u].size();
+      a = rob.aop_of(put(ep, "LR", t, KIND_LR, 2'd3, fresh_word(t, ep.index), 0, 0));
+      a.aq = 1'b0;
+      a.rl = 1'b0;
+      close_episode(ep);
+    endfunction
+
+    function void watch_sc_after_lr();
+      nas_op          lr;
+      nas_inst        x;
+      int             t;
+      lr = ep.op["LR"];
+      t  = lr.thread;
+      x  = lr.last_inst;
+
+      // the LR's first request, answered with a miss, is flushed in the next cycle
+      if (!ep.seen("flush_req") && x != null && !x.flushed)
+        for (int p = 0; p < PIPES; p++) begin
+          nas_l1_req r;
+          int        n;
+          n = l1.ld_hist[p].size();
+          if (n == 0) continue;
+          r = l1.ld_hist[p][n-1];
+          if (r.at != cycle || int'(r.thread) != t || r.word != {lr.addr[55:3], 3'b000}) continue;
+          if (r.status != ST_MISS) begin
+            count("scenario_sc_lr_not_missed");
+            ep.at["flush_req"] = NEVER;
+            return;
+          end
+          rob.req_flush_thread     = t;
+          rob.req_flush_tag        = lr.tag;
+          rob.truncate_on_flush[t] = 1'b1;
+          ep.at["flush_req"]       = cycle;
+        end
+
+      // the thread goes on with an SC of the LR's word
+      if (ep.seen("flush_req") && ep.get("flush_req") != NEVER && !ep.seen("sc_added") &&
+          x != null && x.flushed) begin
+        nas_atomic_op a;
+        a      = rob.aop_of(env.add(t, KIND_SC, 2'd3, 1'b0, lr.addr, rand64(), next_pc(), 1));
+        a.aq   = 1'b0;
+        a.rl   = 1'b0;
+        ep.op["SC"] = a;
+        ep.last[t]  = rob.prog[t].size();
+        rob.disp_limit[t] = ep.last[t];
+        ep.at["sc_added"] = cycle;
+      end
+
+      if (ep.variant == 1 && ep.op.exists("SC") && !ep.seen("inv_plan")) begin
+        x = ep.op["SC"].last_inst;
+        if (x != null && x.drain_seen) begin
+          ep.at["inv_plan"] = x.first_drain_cycle + 4;
+          inv_word          = {ep.op["SC"].addr[55:3], 3'b000};
+          inv_at            = x.first_drain_cycle + 4;
+          inv_armed         = 1'b1;
+        end
+      end
+    endfunction
+
+    function void measure_sc_after_lr();
+      nas_atomic_inst sc;
+      if (ep.get("flush_req") == NEVER) return;
+      if (!ep.op.exists("SC")) begin
+        fail($sformatf("episode %0d: the LR was not flushed after its miss", ep.index));
+        return;
+      end
+      sc = rob.ai_of(ep.op["SC"].last_inst);
+      if (sc == null || !sc.cmpl_done) begin
+        fail($sformatf("episode %0d: the SC was not reported", ep.index));
+        return;
+      end
+      if (ep.variant == 0 && sc.sc_ok && sc.sends >= 2) count("scenario_sc_sent_again_after_fill");
+      else if (ep.variant == 1 && !sc.sc_ok && sc.sends == 1)
+        count("scenario_sc_failed_in_fill_wait");
+      else count($sformatf("scenario_sc_variant_%0d_other_outcome", ep.variant));
+    endfunction
+
+    // =========================================================================
     // Episode flow
     // =========================================================================
     function void next_episode();
@@ -182,6 +291,7 @@
       ep       = eps[cur];
       ep.start = cycle;
       ep.stage = 0;
+      if (test == "sc_after_flushed_lr") start_sc_after_lr();
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = ep.first[t];
       clear_op = null;
     endfunction
@@ -192,6 +302,7 @@
     endfunction
 
     function void early();
+      super.early();
       if (ep == null || test != "clear_in_training") return;
       if (ep.seen("clear_plan") && cycle >= ep.get("clear_plan") && !ep.seen("clear_op")) begin
         ep.at["clear_op"] = 1;
@@ -205,6 +316,7 @@
         watch_fence_dispatch();
         return;
       end
+      after_invalidation();
       if (finished) return;
       if (!started) begin
         if (!regs.idle() || env.checks.size() != 0) return;
@@ -213,13 +325,19 @@
         return;
       end
       if (ep == null) return;
-      if (!ep.seen("open")) open_dispatch();
+      if (!ep.seen("open")) begin
+        if (test == "sc_after_flushed_lr") l1.force_absent(ep.op["LR"].addr[55:6]);
+        open_dispatch();
+      end
       watch_ops();
       watch_requests();
-      watch_training();
+      if (test == "clear_in_training") watch_training();
+      else watch_sc_after_lr();
       if (ep.seen("clear_plan") && (clear_op == null || !clear_op.done)) return;
+      if (inv_armed) return;
       if (!episode_done()) return;
-      measure_clear_in_training();
+      if (test == "clear_in_training") measure_clear_in_training();
+      else measure_sc_after_lr();
       next_episode();
     endfunction
 
@@ -237,6 +355,10 @@
       end
       if (!finished) fail($sformatf("%0d of %0d episodes ran", cur < 0 ? 0 : cur, eps.size()));
       $display("COVERTEST %s: %0d episodes, %0d predictor clears written", test, eps.size(), clears);
-      env.need("scenario_clear_in_training_hold", 4);
+      if (test == "clear_in_training") env.need("scenario_clear_in_training_hold", 4);
+      else begin
+        env.need("scenario_sc_sent_again_after_fill", 2);
+        env.need("scenario_sc_failed_in_fill_wait", 2);
+      end
     endfunction
   endclass
