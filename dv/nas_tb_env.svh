@@ -8,6 +8,7 @@
   typedef class nas_walk;
   typedef class nas_model_cases;
   typedef class nas_hint;
+  typedef class nas_cover_cases;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -38,6 +39,8 @@
     nas_hint           hint;
     bit                hint_test;
     bit                cases_test;
+    nas_cover_cases    cover_cases;
+    bit                cover_cases_test;
     int                seed;
     bit                finished;
 
@@ -93,6 +96,7 @@
       walk  = new(this);
       cases = new(this);
       hint  = new(this);
+      cover_cases = new(this);
     endfunction
 
     // =========================================================================
@@ -585,6 +589,9 @@
           end else if (hint.handles(test)) begin
             hint_test = 1'b1;
             hint.setup(test);
+          end else if (cover_cases.handles(test)) begin
+            cover_cases_test = 1'b1;
+            cover_cases.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -650,6 +657,7 @@
           else if (walk_test) walk.build();
           else if (cases_test) cases.build();
           else if (hint_test) hint.build();
+          else if (cover_cases_test) cover_cases.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -815,6 +823,7 @@
       if (walk_test) walk.early();
       if (cases_test) cases.early();
       if (hint_test) hint.early();
+      if (cover_cases_test) cover_cases.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -833,6 +842,7 @@
       if (walk_test) walk.sample();
       if (cases_test) cases.sample();
       if (hint_test) hint.sample();
+      if (cover_cases_test) cover_cases.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -979,6 +989,7 @@
       if (walk_test && !walk.finished) return 1'b0;
       if (cases_test && !cases.finished) return 1'b0;
       if (hint_test && !hint.finished) return 1'b0;
+      if (cover_cases_test && !cover_cases.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1175,6 +1186,7 @@
       if (walk_test) walk.requirements();
       if (cases_test) cases.requirements();
       if (hint_test) hint.requirements();
+      if (cover_cases_test) cover_cases.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 
