@@ -15,9 +15,9 @@ module nas_alloc_room (
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  parameter MIN   = 16;
-  parameter POOL  = 32;
-  parameter CNT_W = 7;
+  parameter MIN   = LQ_MIN;
+  parameter POOL  = LQ_POOL;
+  parameter CNT_W = LQ_CNT_W;
 
   // ===========================================================================
   // Local sizes
@@ -30,7 +30,7 @@ module nas_alloc_room (
   // Room never exceeds two, so the unused minimum is only needed up to four
   // (two taken this cycle, two offered next) and the free pool up to six.
   localparam [CNT_W-1:0]   MIN_CNT    = MIN;
-  localparam [CNT_W-1:0]   POOL_CNT   = POOL;
+  localparam [CNT_W-1:0]   POOL_CNT   = POOL[CNT_W-1:0];
   localparam [CNT_W-1:0]   UNUSED_CAP = 4;
   localparam [CNT_W-1:0]   FREE_CAP   = 6;
   localparam [SMALL_W-1:0] SMALL_TWO  = 2;

@@ -4,6 +4,9 @@ rtl/nas_pred_ram.v
 rtl/nas_alloc_pick.v
 rtl/nas_alloc_room.v
 rtl/nas_alloc_count.v
+rtl/nas_alloc_free.v
+rtl/nas_alloc_tags.v
+rtl/nas_alloc_commit.v
 rtl/nas_alloc.v
 rtl/nas_pred.v
 rtl/nas_csr.v

@@ -69,8 +69,25 @@ module nas_alloc_sva (
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  localparam CMT_SLOTS  = DISP_SLOTS;
-  localparam SLOT_CNT_W = 2;
+  parameter LQ_SIZE       = LQ_ENTRIES;
+  parameter SQ_SIZE       = SQ_ENTRIES;
+  parameter LQ_THREAD_MIN = LQ_MIN;
+  parameter SQ_THREAD_MIN = SQ_MIN;
+
+  localparam CMT_SLOTS     = DISP_SLOTS;
+  localparam SLOT_CNT_W    = 2;
+  localparam LQ_INDEX_W    = $clog2(LQ_SIZE);
+  localparam SQ_INDEX_W    = $clog2(SQ_SIZE);
+  localparam LQ_COUNT_W    = $clog2(LQ_SIZE + 1);
+  localparam SQ_COUNT_W    = $clog2(SQ_SIZE + 1);
+  localparam LQ_SHARED     = LQ_SIZE - NAS_THREADS * LQ_THREAD_MIN;
+  localparam SQ_SHARED     = SQ_SIZE - NAS_THREADS * SQ_THREAD_MIN;
+  localparam LOAD_MAX      = LQ_SIZE - LQ_THREAD_MIN;
+  localparam STORE_MAX     = SQ_SIZE - SQ_THREAD_MIN;
+  localparam RING_INDEX_W  = $clog2((LOAD_MAX > STORE_MAX) ? LOAD_MAX : STORE_MAX);
+  localparam RING_TAG_W    = RING_INDEX_W + 1;
+  localparam RING_SPAN     = 1 << RING_INDEX_W;
+  localparam STORE_COUNT_W = $clog2(STORE_MAX + 1);
 
   input wire                                clk;
   input wire                                rst_n;
@@ -81,51 +98,51 @@ module nas_alloc_sva (
   input wire [NAS_THREADS*ROOM_W-1:0]       disp_lq_room;
   input wire [NAS_THREADS*ROOM_W-1:0]       disp_sq_room;
   input wire [DISP_SLOTS-1:0]               disp_resp_valid;
-  input wire [DISP_SLOTS*LQ_IDX_W-1:0]      disp_resp_lq_idx;
-  input wire [DISP_SLOTS*SQ_IDX_W-1:0]      disp_resp_sq_idx;
+  input wire [DISP_SLOTS*LQ_INDEX_W-1:0]      disp_resp_lq_idx;
+  input wire [DISP_SLOTS*SQ_INDEX_W-1:0]      disp_resp_sq_idx;
   input wire [CMT_SLOTS-1:0]                cmt_valid;
   input wire                                flush_valid;
   input wire [TID_W-1:0]                    flush_thread;
   input wire [ROB_TAG_W-1:0]                flush_rob_tag;
-  input wire [LQ_ENTRIES-1:0]               lq_flush_kill;
-  input wire [SQ_ENTRIES-1:0]               sq_flush_kill;
+  input wire [LQ_SIZE-1:0]               lq_flush_kill;
+  input wire [SQ_SIZE-1:0]               sq_flush_kill;
   input wire                                sq_free;
   input wire [TID_W-1:0]                    sq_free_thread;
-  input wire [SQ_IDX_W-1:0]                 sq_free_idx;
+  input wire [SQ_INDEX_W-1:0]                 sq_free_idx;
   input wire                                pred_hold_req;
   input wire [NAS_THREADS-1:0]              pred_train_pending;
   input wire [NAS_THREADS-1:0]              sq_flush_busy;
   input wire [NAS_THREADS-1:0]              amo_disp_ready;
   input wire [DISP_SLOTS-1:0]               alloc_accept_d0;
   input wire [DISP_SLOTS-1:0]               alloc_lq_wr_d0;
-  input wire [DISP_SLOTS*LQ_IDX_W-1:0]      alloc_lq_idx_d0;
-  input wire [DISP_SLOTS*TAG_W-1:0]         alloc_load_tag_d0;
+  input wire [DISP_SLOTS*LQ_INDEX_W-1:0]      alloc_lq_idx_d0;
+  input wire [DISP_SLOTS*RING_TAG_W-1:0]         alloc_load_tag_d0;
   input wire [DISP_SLOTS-1:0]               alloc_sq_wr_d0;
-  input wire [DISP_SLOTS*SQ_IDX_W-1:0]      alloc_sq_idx_d0;
-  input wire [DISP_SLOTS*TAG_W-1:0]         alloc_store_tag_d0;
-  input wire [DISP_SLOTS*DIST_W-1:0]        alloc_store_count_d0;
+  input wire [DISP_SLOTS*SQ_INDEX_W-1:0]      alloc_sq_idx_d0;
+  input wire [DISP_SLOTS*RING_TAG_W-1:0]         alloc_store_tag_d0;
+  input wire [DISP_SLOTS*STORE_COUNT_W-1:0]        alloc_store_count_d0;
   input wire [CMT_SLOTS-1:0]                alloc_lq_commit;
-  input wire [CMT_SLOTS*LQ_IDX_W-1:0]       alloc_lq_commit_idx;
+  input wire [CMT_SLOTS*LQ_INDEX_W-1:0]       alloc_lq_commit_idx;
   input wire                                alloc_sq_commit;
-  input wire [SQ_IDX_W-1:0]                 alloc_sq_commit_idx;
-  input wire [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
+  input wire [SQ_INDEX_W-1:0]                 alloc_sq_commit_idx;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        alloc_sq_head_tag;
   input wire                                alloc_flush_f1;
   input wire [TID_W-1:0]                    alloc_flush_thread_f1;
   input wire [ROB_TAG_W-1:0]                alloc_flush_rob_tag_f1;
   input wire                                alloc_hold_ack;
-  input wire [LQ_ENTRIES-1:0]               lq_free_q;
-  input wire [SQ_ENTRIES-1:0]               sq_free_q;
-  input wire [NAS_THREADS*LQ_CNT_W-1:0]     lq_count_q;
-  input wire [NAS_THREADS*SQ_CNT_W-1:0]     sq_count_q;
-  input wire [NAS_THREADS*TAG_W-1:0]        load_head_q;
-  input wire [NAS_THREADS*TAG_W-1:0]        load_tail_q;
-  input wire [NAS_THREADS*TAG_W-1:0]        store_head_q;
-  input wire [NAS_THREADS*TAG_W-1:0]        store_commit_q;
-  input wire [NAS_THREADS*TAG_W-1:0]        store_tail_q;
-  input wire [NAS_THREADS*TAG_SPAN*LQ_IDX_W-1:0] load_ring_q;
-  input wire [NAS_THREADS*TAG_SPAN*SQ_IDX_W-1:0] store_ring_q;
-  input wire [NAS_THREADS*CMT_SLOTS*LQ_IDX_W-1:0] load_head_entry_q;
-  input wire [NAS_THREADS*SQ_IDX_W-1:0]     store_commit_entry_q;
+  input wire [LQ_SIZE-1:0]               lq_free_q;
+  input wire [SQ_SIZE-1:0]               sq_free_q;
+  input wire [NAS_THREADS*LQ_COUNT_W-1:0]     lq_count_q;
+  input wire [NAS_THREADS*SQ_COUNT_W-1:0]     sq_count_q;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        load_head_q;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        load_tail_q;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        store_head_q;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        store_commit_q;
+  input wire [NAS_THREADS*RING_TAG_W-1:0]        store_tail_q;
+  input wire [NAS_THREADS*RING_SPAN*LQ_INDEX_W-1:0] load_ring_q;
+  input wire [NAS_THREADS*RING_SPAN*SQ_INDEX_W-1:0] store_ring_q;
+  input wire [NAS_THREADS*CMT_SLOTS*LQ_INDEX_W-1:0] load_head_entry_q;
+  input wire [NAS_THREADS*SQ_INDEX_W-1:0]     store_commit_entry_q;
   input wire [NAS_THREADS-1:0]              ready_q;
   input wire [NAS_THREADS*SLOT_CNT_W-1:0]   lq_alloc_count;
   input wire [NAS_THREADS*SLOT_CNT_W-1:0]   sq_alloc_count;
@@ -135,7 +152,7 @@ module nas_alloc_sva (
   input wire                                cmt_store1_raw;
 
   // Loop bound held in a variable, so the simulator keeps the loops rolled
-  int loop_span = TAG_SPAN;
+  int loop_span = RING_SPAN;
 
   // ===========================================================================
   // Shadow views
@@ -145,20 +162,20 @@ module nas_alloc_sva (
   // must equal its size, so no entry is leaked, duplicated or shared. An SQ
   // entry drained in the previous cycle is held out of the free list for one
   // more cycle, so it counts as allocated and unmapped.
-  logic [SQ_ENTRIES-1:0] sq_held_q;
+  logic [SQ_SIZE-1:0] sq_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_held_q <= '0;
     end else begin
-      sq_held_q <= sq_free ? (SQ_ENTRIES'(1) << sq_free_idx) : '0;
+      sq_held_q <= sq_free ? (SQ_SIZE'(1) << sq_free_idx) : '0;
     end
   end
 
-  logic [LQ_ENTRIES-1:0] lq_mapped;
-  logic [SQ_ENTRIES-1:0] sq_mapped;
-  logic [LQ_ENTRIES-1:0] lq_mapped_flushed;
-  logic [SQ_ENTRIES-1:0] sq_mapped_flushed;
+  logic [LQ_SIZE-1:0] lq_mapped;
+  logic [SQ_SIZE-1:0] sq_mapped;
+  logic [LQ_SIZE-1:0] lq_mapped_flushed;
+  logic [SQ_SIZE-1:0] sq_mapped_flushed;
   int unsigned           lq_live;
   int unsigned           sq_live;
   int unsigned           lq_used;
@@ -169,9 +186,9 @@ module nas_alloc_sva (
   logic                  count_error;
   logic                  reserve_error;
 
-  function automatic int unsigned tag_dist(input logic [TAG_W-1:0] younger,
-                                           input logic [TAG_W-1:0] older);
-    logic [TAG_W-1:0] diff;
+  function automatic int unsigned tag_dist(input logic [RING_TAG_W-1:0] younger,
+                                           input logic [RING_TAG_W-1:0] older);
+    logic [RING_TAG_W-1:0] diff;
     diff = younger - older;
     return int'(diff);
   endfunction
@@ -181,9 +198,9 @@ module nas_alloc_sva (
   endfunction
 
   always_comb begin
-    logic [TAG_W-1:0]  pos;
-    logic [LQ_IDX_W-1:0] lq_entry;
-    logic [SQ_IDX_W-1:0] sq_entry;
+    logic [RING_TAG_W-1:0]  pos;
+    logic [LQ_INDEX_W-1:0] lq_entry;
+    logic [SQ_INDEX_W-1:0] sq_entry;
     logic              seen_kill;
     int unsigned       span;
 
@@ -206,18 +223,18 @@ module nas_alloc_sva (
 
     for (int t = 0; t < NAS_THREADS; t++) begin
       // loads, oldest first
-      span      = tag_dist(load_tail_q[t*TAG_W+:TAG_W], load_head_q[t*TAG_W+:TAG_W]);
+      span      = tag_dist(load_tail_q[t*RING_TAG_W+:RING_TAG_W], load_head_q[t*RING_TAG_W+:RING_TAG_W]);
       seen_kill = 1'b0;
-      if (span != 32'(lq_count_q[t*LQ_CNT_W+:LQ_CNT_W])) count_error = 1'b1;
-      if (span > LQ_ENTRIES - LQ_MIN) count_error = 1'b1;
+      if (span != 32'(lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W])) count_error = 1'b1;
+      if (span > LQ_SIZE - LQ_THREAD_MIN) count_error = 1'b1;
       for (int k = 0; k < loop_span; k++) begin
         if (k < span) begin
-          pos      = load_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
-          lq_entry = load_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*LQ_IDX_W+:LQ_IDX_W];
+          pos      = load_head_q[t*RING_TAG_W+:RING_TAG_W] + RING_TAG_W'(k);
+          lq_entry = load_ring_q[(t*RING_SPAN+int'(pos[RING_INDEX_W-1:0]))*LQ_INDEX_W+:LQ_INDEX_W];
           lq_mapped[lq_entry] = 1'b1;
           lq_live++;
           if (k < CMT_SLOTS &&
-              load_head_entry_q[(t*CMT_SLOTS+k)*LQ_IDX_W+:LQ_IDX_W] != lq_entry) begin
+              load_head_entry_q[(t*CMT_SLOTS+k)*LQ_INDEX_W+:LQ_INDEX_W] != lq_entry) begin
             head_entry_error = 1'b1;
           end
           if (alloc_flush_f1 && int'(alloc_flush_thread_f1) == t) begin
@@ -229,29 +246,29 @@ module nas_alloc_sva (
       end
 
       // stores, oldest first; committed ones are never killed
-      span      = tag_dist(store_tail_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]);
+      span      = tag_dist(store_tail_q[t*RING_TAG_W+:RING_TAG_W], store_head_q[t*RING_TAG_W+:RING_TAG_W]);
       seen_kill = 1'b0;
-      if (span != 32'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W])) count_error = 1'b1;
-      if (span > SQ_ENTRIES - SQ_MIN) count_error = 1'b1;
-      if (tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W]) > span) begin
+      if (span != 32'(sq_count_q[t*SQ_COUNT_W+:SQ_COUNT_W])) count_error = 1'b1;
+      if (span > SQ_SIZE - SQ_THREAD_MIN) count_error = 1'b1;
+      if (tag_dist(store_commit_q[t*RING_TAG_W+:RING_TAG_W], store_head_q[t*RING_TAG_W+:RING_TAG_W]) > span) begin
         count_error = 1'b1;
       end
       for (int k = 0; k < loop_span; k++) begin
         if (k < span) begin
-          pos      = store_head_q[t*TAG_W+:TAG_W] + TAG_W'(k);
-          sq_entry = store_ring_q[(t*TAG_SPAN+int'(pos[TAG_IDX_W-1:0]))*SQ_IDX_W+:SQ_IDX_W];
+          pos      = store_head_q[t*RING_TAG_W+:RING_TAG_W] + RING_TAG_W'(k);
+          sq_entry = store_ring_q[(t*RING_SPAN+int'(pos[RING_INDEX_W-1:0]))*SQ_INDEX_W+:SQ_INDEX_W];
           sq_mapped[sq_entry] = 1'b1;
           sq_live++;
-          if (pos == store_commit_q[t*TAG_W+:TAG_W] &&
-              store_commit_entry_q[t*SQ_IDX_W+:SQ_IDX_W] != sq_entry) begin
+          if (pos == store_commit_q[t*RING_TAG_W+:RING_TAG_W] &&
+              store_commit_entry_q[t*SQ_INDEX_W+:SQ_INDEX_W] != sq_entry) begin
             head_entry_error = 1'b1;
           end
           if (alloc_flush_f1 && int'(alloc_flush_thread_f1) == t) begin
             sq_mapped_flushed[sq_entry] = 1'b1;
             if (seen_kill && !sq_flush_kill[sq_entry]) sq_suffix_error = 1'b1;
             if (sq_flush_kill[sq_entry] &&
-                tag_dist(pos, store_head_q[t*TAG_W+:TAG_W]) <
-                tag_dist(store_commit_q[t*TAG_W+:TAG_W], store_head_q[t*TAG_W+:TAG_W])) begin
+                tag_dist(pos, store_head_q[t*RING_TAG_W+:RING_TAG_W]) <
+                tag_dist(store_commit_q[t*RING_TAG_W+:RING_TAG_W], store_head_q[t*RING_TAG_W+:RING_TAG_W])) begin
               sq_suffix_error = 1'b1;
             end
             seen_kill = seen_kill | sq_flush_kill[sq_entry];
@@ -261,14 +278,14 @@ module nas_alloc_sva (
     end
 
     // each thread keeps its minimum: max(c0, MIN) + max(c1, MIN) <= entries
-    if (at_least(32'(lq_count_q[0+:LQ_CNT_W]), LQ_MIN) +
-        at_least(32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]), LQ_MIN)
-        > LQ_ENTRIES) begin
+    if (at_least(32'(lq_count_q[0+:LQ_COUNT_W]), LQ_THREAD_MIN) +
+        at_least(32'(lq_count_q[LQ_COUNT_W+:LQ_COUNT_W]), LQ_THREAD_MIN)
+        > LQ_SIZE) begin
       reserve_error = 1'b1;
     end
-    if (at_least(32'(sq_count_q[0+:SQ_CNT_W]), SQ_MIN) +
-        at_least(32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]), SQ_MIN)
-        > SQ_ENTRIES) begin
+    if (at_least(32'(sq_count_q[0+:SQ_COUNT_W]), SQ_THREAD_MIN) +
+        at_least(32'(sq_count_q[SQ_COUNT_W+:SQ_COUNT_W]), SQ_THREAD_MIN)
+        > SQ_SIZE) begin
       reserve_error = 1'b1;
     end
   end
@@ -278,11 +295,11 @@ module nas_alloc_sva (
   // ===========================================================================
   a_lq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
       lq_mapped == ~lq_free_q && lq_live == lq_used &&
-      lq_used == 32'(lq_count_q[0+:LQ_CNT_W]) + 32'(lq_count_q[LQ_CNT_W+:LQ_CNT_W]));
+      lq_used == 32'(lq_count_q[0+:LQ_COUNT_W]) + 32'(lq_count_q[LQ_COUNT_W+:LQ_COUNT_W]));
   a_sq_no_leak: assert property (@(posedge clk) disable iff (!rst_n)
       (sq_mapped | sq_held_q) == ~sq_free_q && (sq_mapped & sq_held_q) == '0 &&
       sq_live == sq_used &&
-      sq_used == 32'(sq_count_q[0+:SQ_CNT_W]) + 32'(sq_count_q[SQ_CNT_W+:SQ_CNT_W]));
+      sq_used == 32'(sq_count_q[0+:SQ_COUNT_W]) + 32'(sq_count_q[SQ_COUNT_W+:SQ_COUNT_W]));
   a_counts: assert property (@(posedge clk) disable iff (!rst_n) !count_error);
   a_reserve: assert property (@(posedge clk) disable iff (!rst_n) !reserve_error);
   a_head_entries: assert property (@(posedge clk) disable iff (!rst_n) !head_entry_error);
@@ -295,8 +312,8 @@ module nas_alloc_sva (
   // Offered room is judged against the state seen in the same cycle. Room
   // from the unused minimum comes first and the rest is pool. The pool parts
   // of both threads must fit the free pool, and both rooms the free entries.
-  logic [NAS_THREADS*LQ_CNT_W-1:0] prev_lq_count_q;
-  logic [NAS_THREADS*LQ_CNT_W-1:0] prev_sq_count_q;
+  logic [NAS_THREADS*LQ_COUNT_W-1:0] prev_lq_count_q;
+  logic [NAS_THREADS*LQ_COUNT_W-1:0] prev_sq_count_q;
   logic                            prev_valid_q;
   int unsigned                     lq_room_pool;
   int unsigned                     sq_room_pool;
@@ -318,15 +335,15 @@ module nas_alloc_sva (
     return (count > minimum) ? count - minimum : 0;
   endfunction
 
-  function automatic int unsigned room_floor(input logic [NAS_THREADS*LQ_CNT_W-1:0] counts,
+  function automatic int unsigned room_floor(input logic [NAS_THREADS*LQ_COUNT_W-1:0] counts,
                                              input int thread, input int unsigned minimum,
                                              input int unsigned pool);
     int unsigned own;
     int unsigned free;
     int unsigned floor;
-    own   = unused_min(int'(counts[thread*LQ_CNT_W+:LQ_CNT_W]), minimum);
-    free  = pool - pool_held(int'(counts[0+:LQ_CNT_W]), minimum) -
-        pool_held(int'(counts[LQ_CNT_W+:LQ_CNT_W]), minimum);
+    own   = unused_min(int'(counts[thread*LQ_COUNT_W+:LQ_COUNT_W]), minimum);
+    free  = pool - pool_held(int'(counts[0+:LQ_COUNT_W]), minimum) -
+        pool_held(int'(counts[LQ_COUNT_W+:LQ_COUNT_W]), minimum);
     own   = (own > 2) ? 2 : own;
     free  = (free > 4) ? 4 : free;
     floor = own + free / 2;
@@ -362,26 +379,26 @@ module nas_alloc_sva (
     sq_room_pool = 0;
     lq_room_sum  = 0;
     sq_room_sum  = 0;
-    lq_pool_free = LQ_POOL;
-    sq_pool_free = SQ_POOL;
+    lq_pool_free = LQ_SHARED;
+    sq_pool_free = SQ_SHARED;
     for (int t = 0; t < NAS_THREADS; t++) begin
       int unsigned lq_count;
       int unsigned sq_count;
       int unsigned lq_offer;
       int unsigned sq_offer;
-      lq_count     = int'(lq_count_q[t*LQ_CNT_W+:LQ_CNT_W]);
-      sq_count     = int'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]);
+      lq_count     = int'(lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W]);
+      sq_count     = int'(sq_count_q[t*SQ_COUNT_W+:SQ_COUNT_W]);
       lq_offer     = room_of(disp_lq_room, t);
       sq_offer     = room_of(disp_sq_room, t);
       lq_room_sum  += lq_offer;
       sq_room_sum  += sq_offer;
-      lq_pool_free -= pool_held(lq_count, LQ_MIN);
-      sq_pool_free -= pool_held(sq_count, SQ_MIN);
-      if (lq_offer > unused_min(lq_count, LQ_MIN)) begin
-        lq_room_pool += lq_offer - unused_min(lq_count, LQ_MIN);
+      lq_pool_free -= pool_held(lq_count, LQ_THREAD_MIN);
+      sq_pool_free -= pool_held(sq_count, SQ_THREAD_MIN);
+      if (lq_offer > unused_min(lq_count, LQ_THREAD_MIN)) begin
+        lq_room_pool += lq_offer - unused_min(lq_count, LQ_THREAD_MIN);
       end
-      if (sq_offer > unused_min(sq_count, SQ_MIN)) begin
-        sq_room_pool += sq_offer - unused_min(sq_count, SQ_MIN);
+      if (sq_offer > unused_min(sq_count, SQ_THREAD_MIN)) begin
+        sq_room_pool += sq_offer - unused_min(sq_count, SQ_THREAD_MIN);
       end
     end
   end
@@ -395,10 +412,10 @@ module nas_alloc_sva (
     end else begin
       prev_valid_q <= 1'b1;
       for (int t = 0; t < NAS_THREADS; t++) begin
-        prev_lq_count_q[t*LQ_CNT_W+:LQ_CNT_W] <= lq_count_q[t*LQ_CNT_W+:LQ_CNT_W] +
-            LQ_CNT_W'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
-        prev_sq_count_q[t*LQ_CNT_W+:LQ_CNT_W] <= LQ_CNT_W'(sq_count_q[t*SQ_CNT_W+:SQ_CNT_W]) +
-            LQ_CNT_W'(sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
+        prev_lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] <= lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] +
+            LQ_COUNT_W'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
+        prev_sq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] <= LQ_COUNT_W'(sq_count_q[t*SQ_COUNT_W+:SQ_COUNT_W]) +
+            LQ_COUNT_W'(sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
       end
     end
   end
@@ -461,10 +478,10 @@ module nas_alloc_sva (
       // that is left.
       a_lq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
           prev_valid_q && ready_q[thread] |->
-          room_of(lq_room, thread) >= room_floor(prev_lq_count_q, thread, LQ_MIN, LQ_POOL));
+          room_of(lq_room, thread) >= room_floor(prev_lq_count_q, thread, LQ_THREAD_MIN, LQ_SHARED));
       a_sq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
           prev_valid_q && ready_q[thread] |->
-          room_of(sq_room, thread) >= room_floor(prev_sq_count_q, thread, SQ_MIN, SQ_POOL));
+          room_of(sq_room, thread) >= room_floor(prev_sq_count_q, thread, SQ_THREAD_MIN, SQ_SHARED));
 
       // Dispatch presents no more loads or stores of a thread than its room
       m_lq_room_obeyed: assume property (@(posedge clk) disable iff (!rst_n)
@@ -491,48 +508,48 @@ module nas_alloc_sva (
       a_lq_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
           !(alloc_lq_wr_d0[slot] && alloc_sq_wr_d0[slot]));
       a_lq_take_free: assert property (@(posedge clk) disable iff (!rst_n)
-          alloc_lq_wr_d0[slot] |-> lq_free_q[alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W]]);
+          alloc_lq_wr_d0[slot] |-> lq_free_q[alloc_lq_idx_d0[slot*LQ_INDEX_W+:LQ_INDEX_W]]);
       a_sq_take_free: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_sq_wr_d0[slot] |->
-          alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W] < SQ_ENTRIES &&
-          sq_free_q[alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W]]);
+          alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W] < SQ_SIZE &&
+          sq_free_q[alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W]]);
       a_store_count: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_lq_wr_d0[slot] |->
-          alloc_store_count_d0[slot*DIST_W+:DIST_W] <= SQ_ENTRIES - SQ_MIN);
+          alloc_store_count_d0[slot*STORE_COUNT_W+:STORE_COUNT_W] <= SQ_SIZE - SQ_THREAD_MIN);
       a_resp: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_accept_d0[slot] |=> disp_resp_valid[slot] &&
           (!$past(alloc_lq_wr_d0[slot]) ||
-           disp_resp_lq_idx[slot*LQ_IDX_W+:LQ_IDX_W] ==
-           $past(alloc_lq_idx_d0[slot*LQ_IDX_W+:LQ_IDX_W])) &&
+           disp_resp_lq_idx[slot*LQ_INDEX_W+:LQ_INDEX_W] ==
+           $past(alloc_lq_idx_d0[slot*LQ_INDEX_W+:LQ_INDEX_W])) &&
           (!$past(alloc_sq_wr_d0[slot]) ||
-           disp_resp_sq_idx[slot*SQ_IDX_W+:SQ_IDX_W] ==
-           $past(alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W])));
+           disp_resp_sq_idx[slot*SQ_INDEX_W+:SQ_INDEX_W] ==
+           $past(alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W])));
       a_resp_only: assert property (@(posedge clk) disable iff (!rst_n)
           disp_resp_valid[slot] |-> $past(alloc_accept_d0[slot]));
       a_commit_allocated: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_lq_commit[slot] |->
-          !lq_free_q[alloc_lq_commit_idx[slot*LQ_IDX_W+:LQ_IDX_W]] &&
-          !(alloc_flush_f1 && lq_flush_kill[alloc_lq_commit_idx[slot*LQ_IDX_W+:LQ_IDX_W]]));
+          !lq_free_q[alloc_lq_commit_idx[slot*LQ_INDEX_W+:LQ_INDEX_W]] &&
+          !(alloc_flush_f1 && lq_flush_kill[alloc_lq_commit_idx[slot*LQ_INDEX_W+:LQ_INDEX_W]]));
       a_commit_slot_valid: assert property (@(posedge clk) disable iff (!rst_n)
           alloc_lq_commit[slot] |-> cmt_valid[slot]);
     end
   endgenerate
 
   a_lq_two_distinct: assert property (@(posedge clk) disable iff (!rst_n)
-      &alloc_lq_wr_d0 |-> alloc_lq_idx_d0[0+:LQ_IDX_W] != alloc_lq_idx_d0[LQ_IDX_W+:LQ_IDX_W]);
+      &alloc_lq_wr_d0 |-> alloc_lq_idx_d0[0+:LQ_INDEX_W] != alloc_lq_idx_d0[LQ_INDEX_W+:LQ_INDEX_W]);
   a_sq_two_distinct: assert property (@(posedge clk) disable iff (!rst_n)
-      &alloc_sq_wr_d0 |-> alloc_sq_idx_d0[0+:SQ_IDX_W] != alloc_sq_idx_d0[SQ_IDX_W+:SQ_IDX_W]);
+      &alloc_sq_wr_d0 |-> alloc_sq_idx_d0[0+:SQ_INDEX_W] != alloc_sq_idx_d0[SQ_INDEX_W+:SQ_INDEX_W]);
   a_slot1_tags: assert property (@(posedge clk) disable iff (!rst_n)
       &alloc_accept_d0 && disp_thread[0+:TID_W] == disp_thread[TID_W+:TID_W] |->
-      alloc_load_tag_d0[TAG_W+:TAG_W] == alloc_load_tag_d0[0+:TAG_W] + TAG_W'(alloc_lq_wr_d0[0]) &&
-      alloc_store_tag_d0[TAG_W+:TAG_W] == alloc_store_tag_d0[0+:TAG_W] + TAG_W'(alloc_sq_wr_d0[0]));
+      alloc_load_tag_d0[RING_TAG_W+:RING_TAG_W] == alloc_load_tag_d0[0+:RING_TAG_W] + RING_TAG_W'(alloc_lq_wr_d0[0]) &&
+      alloc_store_tag_d0[RING_TAG_W+:RING_TAG_W] == alloc_store_tag_d0[0+:RING_TAG_W] + RING_TAG_W'(alloc_sq_wr_d0[0]));
 
   // ===========================================================================
   // Commit, drain and flush
   // ===========================================================================
   a_lq_commit_distinct: assert property (@(posedge clk) disable iff (!rst_n)
       &alloc_lq_commit |->
-      alloc_lq_commit_idx[0+:LQ_IDX_W] != alloc_lq_commit_idx[LQ_IDX_W+:LQ_IDX_W]);
+      alloc_lq_commit_idx[0+:LQ_INDEX_W] != alloc_lq_commit_idx[LQ_INDEX_W+:LQ_INDEX_W]);
   a_one_store_commit: assert property (@(posedge clk) disable iff (!rst_n)
       !(cmt_store0 && cmt_store1_raw));
   a_sq_commit_allocated: assert property (@(posedge clk) disable iff (!rst_n)
@@ -540,9 +557,10 @@ module nas_alloc_sva (
   a_drain_in_order: assert property (@(posedge clk) disable iff (!rst_n)
       sq_free |->
       !sq_free_q[sq_free_idx] &&
-      store_head_q[sq_free_thread*TAG_W+:TAG_W] != store_commit_q[sq_free_thread*TAG_W+:TAG_W] &&
-      store_ring_q[(sq_free_thread*TAG_SPAN+
-                    store_head_q[sq_free_thread*TAG_W+:TAG_IDX_W])*SQ_IDX_W+:SQ_IDX_W] ==
+      store_head_q[sq_free_thread*RING_TAG_W+:RING_TAG_W] !=
+      store_commit_q[sq_free_thread*RING_TAG_W+:RING_TAG_W] &&
+      store_ring_q[(int'(sq_free_thread) * RING_SPAN +
+                    int'(store_head_q[sq_free_thread*RING_TAG_W+:RING_INDEX_W]))*SQ_INDEX_W+:SQ_INDEX_W] ==
       sq_free_idx);
   a_flush_reg: assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> alloc_flush_f1 == $past(flush_valid) &&
@@ -560,4 +578,26 @@ module nas_alloc_sva (
 
 endmodule
 
-bind nas_alloc nas_alloc_sva u_sva (.*);
+bind nas_alloc nas_alloc_sva #(
+    .LQ_SIZE      (LQ_SIZE),
+    .SQ_SIZE      (SQ_SIZE),
+    .LQ_THREAD_MIN(LQ_THREAD_MIN),
+    .SQ_THREAD_MIN(SQ_THREAD_MIN)
+) u_sva (
+    .*,
+    .lq_free_q           (u_free.lq_free_q),
+    .sq_free_q           (u_free.sq_free_q),
+    .lq_count_q          (u_tags.lq_count_q),
+    .sq_count_q          (u_tags.sq_count_q),
+    .load_head_q         (u_tags.load_head_q),
+    .load_tail_q         (u_tags.load_tail_q),
+    .store_head_q        (u_tags.store_head_q),
+    .store_commit_q      (u_tags.store_commit_q),
+    .store_tail_q        (u_tags.store_tail_q),
+    .load_ring_q         (u_tags.load_ring_q),
+    .store_ring_q        (u_tags.store_ring_q),
+    .load_head_entry_q   (u_tags.load_head_entry_q),
+    .store_commit_entry_q(u_tags.store_commit_entry_q),
+    .cmt_store0          (u_commit.cmt_store0),
+    .cmt_store1_raw      (u_commit.cmt_store1_raw)
+);
