@@ -15,6 +15,7 @@ module nas_alloc_sva (
     disp_resp_lq_idx,
     disp_resp_sq_idx,
     cmt_valid,
+    cmt_thread,
     flush_valid,
     flush_thread,
     flush_rob_tag,
@@ -63,7 +64,10 @@ module nas_alloc_sva (
     lq_room,
     sq_room,
     cmt_store0,
-    cmt_store1_raw
+    cmt_store1_raw,
+    store_commit_one,
+    sq_drained_q,
+    sq_drained_idx_q
 );
 
 `include "nas_params.vh"
@@ -101,6 +105,7 @@ module nas_alloc_sva (
   input wire [DISP_SLOTS*LQ_INDEX_W-1:0]      disp_resp_lq_idx;
   input wire [DISP_SLOTS*SQ_INDEX_W-1:0]      disp_resp_sq_idx;
   input wire [CMT_SLOTS-1:0]                cmt_valid;
+  input wire [CMT_SLOTS*TID_W-1:0]          cmt_thread;
   input wire                                flush_valid;
   input wire [TID_W-1:0]                    flush_thread;
   input wire [ROB_TAG_W-1:0]                flush_rob_tag;
@@ -150,6 +155,9 @@ module nas_alloc_sva (
   input wire [NAS_THREADS*ROOM_W-1:0]       sq_room;
   input wire                                cmt_store0;
   input wire                                cmt_store1_raw;
+  input wire [NAS_THREADS-1:0]              store_commit_one;
+  input wire                                sq_drained_q;
+  input wire [SQ_INDEX_W-1:0]               sq_drained_idx_q;
 
   // Loop bound held in a variable, so the simulator keeps the loops rolled
   int loop_span = RING_SPAN;
@@ -576,7 +584,221 @@ module nas_alloc_sva (
       alloc_flush_f1 |->
       (lq_flush_kill & ~lq_mapped_flushed) == '0 && (sq_flush_kill & ~sq_mapped_flushed) == '0);
 
+  // ===========================================================================
+  // Held entries in program order
+  // ===========================================================================
+  // The checker keeps its own record of each thread's loads and stores,
+  // oldest first, from the entries given, committed, drained and killed. The
+  // first stores of a thread are committed. These properties are the ones of
+  // the free-list proof, checked here at full size.
+  localparam LOAD_N_W  = $clog2(LOAD_MAX + 1);
+  localparam STORE_N_W = $clog2(STORE_MAX + 1);
+
+  logic [NAS_THREADS-1:0][LOAD_MAX-1:0][LQ_INDEX_W-1:0]  lq_order_q;
+  logic [NAS_THREADS-1:0][LOAD_N_W-1:0]                  lq_n_q;
+  logic [NAS_THREADS-1:0][STORE_MAX-1:0][SQ_INDEX_W-1:0] sq_order_q;
+  logic [NAS_THREADS-1:0][STORE_N_W-1:0]                 sq_n_q;
+  logic [NAS_THREADS-1:0][STORE_N_W-1:0]                 sq_done_q;
+  logic [NAS_THREADS-1:0][LOAD_MAX-1:0][LQ_INDEX_W-1:0]  lq_order_next;
+  logic [NAS_THREADS-1:0][LOAD_N_W-1:0]                  lq_n_next;
+  logic [NAS_THREADS-1:0][STORE_MAX-1:0][SQ_INDEX_W-1:0] sq_order_next;
+  logic [NAS_THREADS-1:0][STORE_N_W-1:0]                 sq_n_next;
+  logic [NAS_THREADS-1:0][STORE_N_W-1:0]                 sq_done_next;
+  logic [LQ_SIZE-1:0]                                    lq_owned;
+  logic [SQ_SIZE-1:0]                                    sq_owned;
+  logic [NAS_THREADS-1:0][1:0]                           lq_done_now;
+  logic [NAS_THREADS-1:0][1:0]                           lq_given;
+  logic [NAS_THREADS-1:0][1:0]                           sq_given;
+  logic [CMT_SLOTS-1:0][LQ_INDEX_W-1:0]                  lq_commit_expect;
+  logic [CMT_SLOTS-1:0]                                  lq_commit_there;
+  logic [NAS_THREADS-1:0]                                shadow_error;
+  logic [NAS_THREADS-1:0]                                drain_error;
+
+  always_comb begin
+    lq_owned         = '0;
+    sq_owned         = '0;
+    lq_done_now      = '0;
+    lq_given         = '0;
+    sq_given         = '0;
+    lq_commit_expect = '0;
+    lq_commit_there  = '0;
+    shadow_error     = '0;
+    drain_error      = '0;
+    lq_order_next    = lq_order_q;
+    sq_order_next    = sq_order_q;
+    lq_n_next        = lq_n_q;
+    sq_n_next        = sq_n_q;
+    sq_done_next     = sq_done_q;
+
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      logic          kill_here;
+      logic          drain_here;
+      int unsigned   lq_cut;
+      int unsigned   sq_cut;
+      kill_here  = alloc_flush_f1 && int'(alloc_flush_thread_f1) == t;
+      drain_here = sq_free && int'(sq_free_thread) == t;
+      lq_cut     = int'(lq_n_q[t]);
+      sq_cut     = int'(sq_n_q[t]);
+
+      // held entries, and the first killed position of the flushed thread
+      for (int k = 0; k < LOAD_MAX; k++) begin
+        if (k < int'(lq_n_q[t])) begin
+          lq_owned[lq_order_q[t][k]] = 1'b1;
+          if (kill_here && lq_flush_kill[lq_order_q[t][k]] && lq_cut == int'(lq_n_q[t])) lq_cut = k;
+        end
+      end
+      for (int k = 0; k < STORE_MAX; k++) begin
+        if (k < int'(sq_n_q[t])) begin
+          sq_owned[sq_order_q[t][k]] = 1'b1;
+          if (kill_here && sq_flush_kill[sq_order_q[t][k]] && sq_cut == int'(sq_n_q[t])) sq_cut = k;
+        end
+      end
+
+      // load commits take the oldest loads, slot 0 first
+      for (int s = 0; s < CMT_SLOTS; s++) begin
+        if (alloc_lq_commit[s] && int'(cmt_thread[s*TID_W+:TID_W]) == t) begin
+          lq_commit_expect[s] = lq_order_q[t][lq_done_now[t]];
+          lq_commit_there[s]  = int'(lq_done_now[t]) < int'(lq_n_q[t]);
+          lq_done_now[t]      = lq_done_now[t] + 2'd1;
+        end
+        if (alloc_lq_wr_d0[s] && int'(disp_thread[s*TID_W+:TID_W]) == t) lq_given[t] = lq_given[t] + 2'd1;
+        if (alloc_sq_wr_d0[s] && int'(disp_thread[s*TID_W+:TID_W]) == t) sq_given[t] = sq_given[t] + 2'd1;
+      end
+      if (lq_cut < int'(lq_done_now[t]) || sq_cut < int'(sq_done_q[t]) + int'(store_commit_one[t])) begin
+        shadow_error[t] = 1'b1;
+      end
+      if (drain_here && (sq_done_q[t] == '0 || sq_free_idx != sq_order_q[t][0])) drain_error[t] = 1'b1;
+
+      // loads: commits leave the front, a kill cuts the back, new loads join
+      for (int k = 0; k < LOAD_MAX; k++) begin
+        if (k + int'(lq_done_now[t]) < LOAD_MAX) lq_order_next[t][k] = lq_order_q[t][k+int'(lq_done_now[t])];
+      end
+      lq_n_next[t] = LOAD_N_W'(lq_cut) - LOAD_N_W'(lq_done_now[t]);
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (alloc_lq_wr_d0[s] && int'(disp_thread[s*TID_W+:TID_W]) == t && int'(lq_n_next[t]) < LOAD_MAX) begin
+          lq_order_next[t][lq_n_next[t]] = alloc_lq_idx_d0[s*LQ_INDEX_W+:LQ_INDEX_W];
+          lq_n_next[t] = lq_n_next[t] + LOAD_N_W'(1);
+        end
+      end
+
+      // stores: a drain leaves the front, commits move the done count, a kill
+      // cuts the back, new stores join
+      sq_n_next[t] = STORE_N_W'(sq_cut);
+      if (drain_here) begin
+        for (int k = 0; k + 1 < STORE_MAX; k++) sq_order_next[t][k] = sq_order_q[t][k+1];
+        sq_n_next[t] = sq_n_next[t] - STORE_N_W'(1);
+      end
+      sq_done_next[t] = sq_done_q[t] + STORE_N_W'(store_commit_one[t]) - STORE_N_W'(drain_here);
+      for (int s = 0; s < DISP_SLOTS; s++) begin
+        if (alloc_sq_wr_d0[s] && int'(disp_thread[s*TID_W+:TID_W]) == t && int'(sq_n_next[t]) < STORE_MAX) begin
+          sq_order_next[t][sq_n_next[t]] = alloc_sq_idx_d0[s*SQ_INDEX_W+:SQ_INDEX_W];
+          sq_n_next[t] = sq_n_next[t] + STORE_N_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_order_q <= '0;
+      lq_n_q     <= '0;
+      sq_order_q <= '0;
+      sq_n_q     <= '0;
+      sq_done_q  <= '0;
+    end else begin
+      lq_order_q <= lq_order_next;
+      lq_n_q     <= lq_n_next;
+      sq_order_q <= sq_order_next;
+      sq_n_q     <= sq_n_next;
+      sq_done_q  <= sq_done_next;
+    end
+  end
+
+  // Loads and stores are given only when not held, committed oldest first,
+  // and the free lists hold exactly the entries not held
+  a_shadow_kill_after_commit: assert property (@(posedge clk) disable iff (!rst_n) shadow_error == '0);
+  a_drain_oldest: assert property (@(posedge clk) disable iff (!rst_n) drain_error == '0);
+  a_lq_free_exact: assert property (@(posedge clk) disable iff (!rst_n) lq_free_q == ~lq_owned);
+  a_sq_free_exact: assert property (@(posedge clk) disable iff (!rst_n)
+      sq_free_q == ~(sq_owned | sq_held_q));
+  a_lq_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(lq_owned) == int'(lq_n_q[0]) + int'(lq_n_q[1]));
+  a_sq_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(sq_owned) == int'(sq_n_q[0]) + int'(sq_n_q[1]) && (sq_owned & sq_held_q) == '0);
+  a_drained: assert property (@(posedge clk) disable iff (!rst_n)
+      (sq_drained_q ? (SQ_SIZE'(1) << sq_drained_idx_q) : '0) == sq_held_q);
+  a_sq_commit_one: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_commit == |store_commit_one && !(&store_commit_one));
+
+  generate
+    for (slot = 0; slot < DISP_SLOTS; slot++) begin : g_shadow_slot
+      a_lq_give_free: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_wr_d0[slot] |-> !lq_owned[alloc_lq_idx_d0[slot*LQ_INDEX_W+:LQ_INDEX_W]]);
+      a_sq_give_free: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_sq_wr_d0[slot] |->
+          alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W] < SQ_SIZE &&
+          !sq_owned[alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W]] &&
+          !sq_held_q[alloc_sq_idx_d0[slot*SQ_INDEX_W+:SQ_INDEX_W]]);
+      a_lq_commit_head: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_lq_commit[slot] |->
+          lq_commit_there[slot] &&
+          alloc_lq_commit_idx[slot*LQ_INDEX_W+:LQ_INDEX_W] == lq_commit_expect[slot]);
+    end
+
+    for (thread = 0; thread < NAS_THREADS; thread++) begin : g_shadow_thread
+      a_sq_commit_head: assert property (@(posedge clk) disable iff (!rst_n)
+          store_commit_one[thread] |->
+          sq_done_q[thread] < sq_n_q[thread] &&
+          alloc_sq_commit_idx == sq_order_q[thread][sq_done_q[thread]]);
+      a_no_take_in_f1: assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_flush_f1 && alloc_flush_thread_f1 == thread |->
+          lq_given[thread] == 2'd0 && sq_given[thread] == 2'd0);
+      a_lq_count: assert property (@(posedge clk) disable iff (!rst_n)
+          int'(lq_count_q[thread*LQ_COUNT_W+:LQ_COUNT_W]) == int'(lq_n_q[thread]) &&
+          load_tail_q[thread*RING_TAG_W+:RING_TAG_W] - load_head_q[thread*RING_TAG_W+:RING_TAG_W] ==
+          RING_TAG_W'(lq_n_q[thread]) && int'(lq_n_q[thread]) <= LOAD_MAX);
+      a_sq_count: assert property (@(posedge clk) disable iff (!rst_n)
+          int'(sq_count_q[thread*SQ_COUNT_W+:SQ_COUNT_W]) == int'(sq_n_q[thread]) &&
+          store_tail_q[thread*RING_TAG_W+:RING_TAG_W] - store_head_q[thread*RING_TAG_W+:RING_TAG_W] ==
+          RING_TAG_W'(sq_n_q[thread]) &&
+          store_commit_q[thread*RING_TAG_W+:RING_TAG_W] - store_head_q[thread*RING_TAG_W+:RING_TAG_W] ==
+          RING_TAG_W'(sq_done_q[thread]) &&
+          sq_done_q[thread] <= sq_n_q[thread] && int'(sq_n_q[thread]) <= STORE_MAX);
+    end
+  endgenerate
+
+  // rings and head entries against the record, oldest first
+  logic ring_error;
+
+  always_comb begin
+    ring_error = 1'b0;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      for (int k = 0; k < LOAD_MAX; k++) begin
+        logic [RING_INDEX_W-1:0] pos;
+        pos = load_head_q[t*RING_TAG_W+:RING_INDEX_W] + RING_INDEX_W'(k);
+        if (k < int'(lq_n_q[t])) begin
+          if (load_ring_q[(t*RING_SPAN+int'(pos))*LQ_INDEX_W+:LQ_INDEX_W] != lq_order_q[t][k]) ring_error = 1'b1;
+          if (k < CMT_SLOTS &&
+              load_head_entry_q[(t*CMT_SLOTS+k)*LQ_INDEX_W+:LQ_INDEX_W] != lq_order_q[t][k]) ring_error = 1'b1;
+        end
+      end
+      for (int k = 0; k < STORE_MAX; k++) begin
+        logic [RING_INDEX_W-1:0] pos;
+        pos = store_head_q[t*RING_TAG_W+:RING_INDEX_W] + RING_INDEX_W'(k);
+        if (k < int'(sq_n_q[t])) begin
+          if (store_ring_q[(t*RING_SPAN+int'(pos))*SQ_INDEX_W+:SQ_INDEX_W] != sq_order_q[t][k] ||
+              int'(sq_order_q[t][k]) >= SQ_SIZE) ring_error = 1'b1;
+          if (k == int'(sq_done_q[t]) &&
+              store_commit_entry_q[t*SQ_INDEX_W+:SQ_INDEX_W] != sq_order_q[t][k]) ring_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ring_order: assert property (@(posedge clk) disable iff (!rst_n) !ring_error);
+
 endmodule
+
 
 bind nas_alloc nas_alloc_sva #(
     .LQ_SIZE      (LQ_SIZE),
@@ -599,5 +821,8 @@ bind nas_alloc nas_alloc_sva #(
     .load_head_entry_q   (u_tags.load_head_entry_q),
     .store_commit_entry_q(u_tags.store_commit_entry_q),
     .cmt_store0          (u_commit.cmt_store0),
-    .cmt_store1_raw      (u_commit.cmt_store1_raw)
+    .cmt_store1_raw      (u_commit.cmt_store1_raw),
+    .store_commit_one    (u_commit.store_commit_one),
+    .sq_drained_q        (u_free.sq_drained_q),
+    .sq_drained_idx_q    (u_free.sq_drained_idx_q)
 );
