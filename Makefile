@@ -394,7 +394,7 @@ mutants-prove:
 # its status file reads PASS, so a failed, undecided or timed-out proof fails
 # the target. Every file also carries its own time limit, below this one.
 FORMAL_DIR     := $(BUILD)/formal
-FORMAL_PROOFS  := nas_lsm nas_lsm_cover nas_sq_filter nas_own_match nas_alloc_tree
+FORMAL_PROOFS  := nas_lsm nas_lsm_cover nas_sq_filter nas_own_match nas_alloc_tree nas_alloc_lists
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 300
 SBY            ?= sby
