@@ -21,8 +21,8 @@ module nas_alloc_room_cov (
   localparam bit IS_LQ = (MIN == LQ_MIN) && (POOL == LQ_POOL);
   localparam bit IS_SQ = (MIN == SQ_MIN) && (POOL == SQ_POOL);
 
-  localparam [CNT_W-1:0] AT_MIN  = MIN;
-  localparam [CNT_W-1:0] AT_FULL = MIN + POOL;
+  localparam [CNT_W-1:0] AT_MIN  = CNT_W'(MIN);
+  localparam [CNT_W-1:0] AT_FULL = CNT_W'(MIN + POOL);
 
   input logic                         clk;
   input logic                         rst_n;
