@@ -453,11 +453,13 @@ A load that misses waits for its fill. A load may also find that older
 stores of its thread which have finished their ordering check, but have not
 drained, may write its word (the block keeps a hashed count of them). It then
 writes nothing back, waits until those stores have drained, and executes
-again. A load that took all its bytes from a store does not wait when that
-store had not finished its ordering check at the load's select, when it is
+again. A load that took all its bytes from a store does not wait when no
+store after that one had finished its ordering check at the load's select,
+when that store is the last store of its thread before the load, when it is
 the only such counted store of its hash, or when it is one of the two
 youngest stores kept for the load's word and the other kept store does not
-lie between it and the load. The forwarding rules below do not hold across such a wait.
+both lie between it and the load and write one of the load's bytes. The
+forwarding rules below do not hold across such a wait.
 
 A load may have a second predicted store, the next older one that its
 prediction names. Such a load takes two comparison slots of its pipe, so the

@@ -749,16 +749,26 @@ search until its drain ack or its flush, and an SC or AMO until its write or
 SC outcome. A load that reads a non-zero count while older stores of its
 thread are still undrained (behind ``amo_sq_drain_tag``) waits until
 ``amo_sq_drain_tag`` reaches the smaller of its store tail and the search
-pointer, then re-issues. A load that forwarded in full does not wait when its
-store is not yet searched, or when the count is one and its store is
-searched. The same exemption applies to a forward from FP1 or from the
-table's candidate, with that store's searched state.
+pointer, then re-issues. A load that forwarded in full does not wait when no
+store after its own is searched, or when the count is one and its store is
+searched. No store after the forwarding store is searched when that store's
+tag is at or after the search pointer minus one, or when it is the store
+just before the load's store tail. Searches run in program order, so every
+counted store older than the load is then the forwarding store or older than
+it and hidden by its bytes. The comparisons use the search pointer and the
+load's store tail less one, both formed from registers, so the tag read
+through the FP meets only an equality and an age compare. The same
+exemption applies to a forward from FP1 or from the table's candidate, with
+that store's tag and searched state.
 
 A load that forwarded in full is also exempt when its store is a way of the
 bucket it read in c1, matched by the one-hot of the compare and the way's
 stored tag, and the other way does not lie between that store and the load.
 Way 1 is the older, so only way 0 can lie between, and only when it is older
-than the load. Every resolved, undrained store of the bucket outside its ways
+than the load and its mask shares a byte with the load's. A way 0 that
+writes none of the load's bytes cannot change its value, which lets a load
+of one field forward from way 1 while a younger store to another field of
+the word is counted. Every resolved, undrained store of the bucket outside its ways
 is older than both ways (Section 3.6), and every store counted in the filter
 was written into the table before it was counted, so no counted store of the
 word lies between the forwarding store and the load. The second compare of a

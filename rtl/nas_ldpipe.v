@@ -453,24 +453,34 @@ module nas_ldpipe (
   assign c2_filter_count = c2_walk_q ? c2_walk_filt_cnt_q : sq_filt_cnt_c2;
   assign c2_filter_hit   = (c2_filter_count != {FILTER_CNT_W{1'b0}});
 
-  // Searches run in program order, so while the forwarding store is
-  // unsearched every counted store of the thread is older than it and hidden
-  // by its bytes. A count of one with the forwarding store searched is its own.
-  // Every resolved store of the bucket outside its two ways is older than
-  // both, so a forwarding store that is a way hides them. Way 1 is the older,
-  // so only way 0 can lie between way 1 and the load.
+  // Searches run in program order, so while no store after the forwarding
+  // store is searched every counted store of the thread is that store or
+  // older and hidden by its bytes. A count of one with the forwarding store
+  // searched is its own. Every resolved store of the bucket outside its two
+  // ways is older than both, so a forwarding store that is a way hides them.
+  // Way 1 is the older, so only way 0 can lie between way 1 and the load,
+  // and it matters only when it writes one of the load's bytes.
+  wire [TAG_W-1:0]                           c2_tail_last;
+  wire [TAG_W-1:0]                           c2_search_last;
+  wire                                       c2_none_between;
   wire                                       c2_is_way0;
   wire                                       c2_is_way1;
   wire                                       c2_way0_between;
   wire                                       c2_way_exempt;
 
+  assign c2_tail_last    = c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1};
+  assign c2_search_last  = c2_search_ptr - {{(TAG_W - 1) {1'b0}}, 1'b1};
+  assign c2_none_between = (sq_fp_tag_c2 == c2_tail_last) ||
+                           !tag_older(sq_fp_tag_c2, c2_search_last);
+
   assign c2_is_way0      = c2_way_valid[0] && c2_fp_q[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
   assign c2_is_way1      = c2_way_valid[1] && c2_fp_q[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
-  assign c2_way0_between = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q);
+  assign c2_way0_between = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
+                           (|(c2_way_mask0 & c2_mask_q));
   assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way0_between);
 
   assign c2_filter_exempt = c2_full_forward &&
-                            (!sq_fp_searched_c2 ||
+                            (!sq_fp_searched_c2 || c2_none_between ||
                              (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}) ||
                              c2_way_exempt);
 

@@ -287,6 +287,7 @@ module tb_nas_ldpipe;
   int cnt_kill_a0, cnt_kill_a1, cnt_kill_a2, cnt_kill_c1, cnt_kill_c2, cnt_kill_c3, cnt_kill_c4;
   int cnt_kind[8];
   int cnt_fwd, cnt_fwd_hit_c2, cnt_exempt_unsearched, cnt_exempt_single, cnt_cmp, cnt_neg;
+  int cnt_exempt_none_between;
   int cnt_lr_misalign, cnt_atomic_wait;
   int cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel, cnt_walk_exempt;
   int cnt_walk_kill, cnt_walk_atomic;
@@ -518,7 +519,7 @@ module tb_nas_ldpipe;
     bit [SIZE_W-1:0] size;
     bit              mis, flt;
     int              e;
-    bit              match, covered, overlap, exempt, stores_left;
+    bit              match, covered, overlap, exempt, stores_left, between;
     bit [TAG_W-1:0]  head, sptr, ftag;
     bit              w_full, w_partial, w_exempt, w_bind;
     bit [TAG_W-1:0]  w_tag;
@@ -620,10 +621,12 @@ module tb_nas_ldpipe;
     head        = alloc_sq_head_tag[c2r.thr*TAG_W+:TAG_W];
     sptr        = sq_search_ptr[c2r.thr*TAG_W+:TAG_W];
     stores_left = tag_older_ref(head, c2r.tail);
-    exempt      = n3.full && (!sq_fp_searched_c2 || sq_filt_cnt_c2 == 1);
+    between     = ftag != c2r.tail - 1'b1 && tag_older_ref(ftag, sptr - 1'b1);
+    exempt      = n3.full && (!sq_fp_searched_c2 || !between || sq_filt_cnt_c2 == 1);
     n3.fwait    = !c2r.trap && sq_filt_cnt_c2 != 0 && stores_left && !exempt;
     if (exp && n3.full && sq_filt_cnt_c2 != 0 && stores_left) begin
       if (!sq_fp_searched_c2) cnt_exempt_unsearched++;
+      else if (!between) cnt_exempt_none_between++;
       else if (sq_filt_cnt_c2 == 1) cnt_exempt_single++;
     end
     n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
@@ -665,7 +668,9 @@ module tb_nas_ldpipe;
       w_full    = match && covered && !sq_atom[e];
       w_partial = match && overlap && !covered && !sq_atom[e];
       if (!killed_ref(wkr.thr, wkr.rob) && match && overlap && sq_atom[e]) cnt_walk_atomic++;
-      w_exempt  = w_full && (!sq_fp_searched_c2 || wkr.fcnt == 1);
+      between   = sq_tg[e] != wkr.tail - 1'b1 &&
+                  tag_older_ref(sq_tg[e], sq_search_ptr[wkr.thr*TAG_W+:TAG_W] - 1'b1);
+      w_exempt  = w_full && (!sq_fp_searched_c2 || !between || wkr.fcnt == 1);
       w_tag     = sq_tg[e];
       w_data    = sq_dat[e];
       cnt_walk++;
@@ -829,9 +834,9 @@ module tb_nas_ldpipe;
     $display("outcomes bound %0d miss %0d replay %0d wait-store %0d wait-drain %0d trap %0d",
              cnt_kind[RES_BOUND], cnt_kind[RES_MISS], cnt_kind[RES_REPLAY],
              cnt_kind[RES_WAIT_STORE], cnt_kind[RES_WAIT_DRAIN], cnt_kind[RES_TRAP]);
-    $display("compares %0d, c2 full forwards %0d, c2 wait hits %0d, forwards bound %0d, exempt %0d/%0d, negative %0d",
+    $display("compares %0d, c2 full forwards %0d, c2 wait hits %0d, forwards bound %0d, exempt %0d/%0d/%0d, negative %0d",
              cnt_cmp, cnt_fwd_hit_c2, cnt_wait_hit_c2, cnt_fwd, cnt_exempt_unsearched,
-             cnt_exempt_single, cnt_neg);
+             cnt_exempt_none_between, cnt_exempt_single, cnt_neg);
     $display("walks %0d: FP1 forwards %0d, partial %0d, no match %0d, L1 write cancelled %0d, filter wait lifted %0d, killed %0d",
              cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel,
              cnt_walk_exempt, cnt_walk_kill);
@@ -844,7 +849,8 @@ module tb_nas_ldpipe;
           cnt_kind[RES_REPLAY] > 0 && cnt_kind[RES_WAIT_STORE] > 0 &&
           cnt_kind[RES_WAIT_DRAIN] > 0 && cnt_kind[RES_TRAP] > 0);
     check("forward case not reached", cnt_fwd > 0 && cnt_exempt_unsearched > 0 &&
-          cnt_exempt_single > 0 && cnt_neg > 0 && cnt_wait_hit_c2 > 0);
+          cnt_exempt_single > 0 && cnt_exempt_none_between > 0 && cnt_neg > 0 &&
+          cnt_wait_hit_c2 > 0);
     check("walk case not reached", cnt_walk_fwd > 0 && cnt_walk_partial > 0 && cnt_walk_none > 0 &&
           cnt_walk_cancel > 0 && cnt_walk_exempt > 0 && cnt_walk_kill > 0);
     $display("misaligned LR %0d, L1 reads past an SC or AMO %0d, past an SC or AMO as FP1 %0d",
