@@ -100,7 +100,7 @@ requirements' figures.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | simulator and Verilator: `spill_fill` 99.0 % and 99.3 %, `rmw_loop` 99.9 % in both, `partial_overlap` 100 % in both, `late_data` 98.5 % and 98.2 %, `list_walk` 81.2 % and 68.7 %, `store_distance` 2 of 4 cases in both | `make test` (`replay_*`, seed 1, simulator and Verilator) |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 74.7 % and 82.7 %, `rmw_loop` 98.9 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 98.6 %, `list_walk` 88.2 % and 86.8 %, `store_distance` 28 of 29 cases in both | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
 | Same figure, random `mixed` trace (not an aliasing kernel) | none | 49.3 % and 50.0 % | `make test` |
 | Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
