@@ -169,26 +169,25 @@ holds the findings.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-H1    List reversal: the load forwards in full    Target miss   The exemption applies to the store    ``walk_address_hint`` (the reversal case,
-      from the table's candidate, a store of the  (97 %, 6      that decided the forward, and also    not yet in the test list of this
-      previous pass, but that store is counted    cycles)       when that store is a way of the       revision), ``replay_list_walk``, and the
-      in the filter together with the current                   load's bucket and the other way does  bound checker's ``a_outside_older`` in
-      pass's store to the word, which is younger                not lie between it and the load. A    every test. The table unit test fails its
-      than the load and searched before it                      per-thread floor keeps a store older  flush and random scenarios without the
-      issues. The only-one-counted exemption                    than an evicted one out of an         floor.
+H1    List reversal: the load forwards in full    Target miss   The exemption applies to the store    ``walk_address_hint`` (the reversal case),
+      from the table's candidate, a store of the  (97 %, 6      that decided the forward, and also    ``replay_list_walk``, and the bound
+      previous pass, but that store is counted    cycles)       when that store is a way of the       checker's ``a_outside_older`` in every
+      in the filter together with the current                   load's bucket and the other way does  test. The table unit test fails its flush
+      pass's store to the word, which is younger                not lie between it and the load. A    and random scenarios without the floor.
+      than the load and searched before it                      per-thread floor keeps a store older
+      issues. The only-one-counted exemption                    than an evicted one out of an
       fails, and the load waits for the drain                   emptied way, so the table invariant
       instead of forwarding.                                    holds after flushes.
 H2    A stale way names an entry that now holds   Data          No compare forwards from an SC or     ``walk_address_hint`` (an SC whose
       an SC of the same thread with its address   corruption    AMO, whichever store it reads, and    reservation is lost and an AMO in a reused
-      and data. A younger load forwards the SC's                the second compare requires the       entry, not in the test list of this
-      data, the SC then fails, and the load                     entry to hold the way's stored tag.   revision), the ``reuse`` scenario of
-      commits a value memory never held.                                                              ``tb_nas_sq_sit`` and ``a_hint_way`` of
-                                                                                                      the load pipe checker.
+      and data. A younger load forwards the SC's                the second compare requires the       entry), the ``reuse`` scenario of
+      data, the SC then fails, and the load                     entry to hold the way's stored tag.   ``tb_nas_sq_sit`` and ``a_hint_way`` of
+      commits a value memory never held.                                                              the load pipe checker.
 H3    Two 4-byte stores of the previous pass to   Target miss   Each way keeps the store's byte       ``walk_address_hint`` (two sub-word stores
-      one 8-byte word: the younger way, bytes 4   (97 %)        mask, and the candidate is the        with loads of each half, not in the test
-      to 7, replaces a correct FP1 for a load of                younger qualifying way whose mask     list of this revision),
-      bytes 0 to 3 in every instance.                           shares a byte with the load's. No     ``replay_partial_overlap``, and the mask
-                                                                address bits are kept.                check of ``tb_nas_sq_sit``.
+      one 8-byte word: the younger way, bytes 4   (97 %)        mask, and the candidate is the        with loads of each half),
+      to 7, replaces a correct FP1 for a load of                younger qualifying way whose mask     ``replay_partial_overlap``, and the mask
+      bytes 0 to 3 in every instance.                           shares a byte with the load's. No     check of ``tb_nas_sq_sit``.
+                                                                address bits are kept.
 H4    Ways kept as bare indices are aged by       Target miss   Each way keeps its store's tag, the   ``tb_nas_sq_sit`` (``reuse``, ``flush``,
       whatever store holds the entry now, so a    (97 %)        ways are ordered by the stored tags,  ``wrap``, ``drain`` and ``random``),
       drained and reused entry pushes out the                   the drain ack releases a way, and a   ``replay_list_walk``.
