@@ -20,6 +20,7 @@ array set arg {
   keep     ""
   reset    ""
   figures  ""
+  stages   ""
   effort   medium
 }
 foreach word $argv {
@@ -108,7 +109,12 @@ read_sdc $arg(sdc)
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize -effort $arg(effort)
+# The inner stages guide the equivalence checker through this netlist.
+set synth_options [list -effort $arg(effort)]
+if {$arg(stages) ne ""} {
+  lappend synth_options -stages $arg(stages)
+}
+synthesize {*}$synth_options
 write_netlist $arg(out)/$arg(top).v
 
 # -----------------------------------------------------------------------------

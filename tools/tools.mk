@@ -90,9 +90,11 @@ SYNTH_FIGURES   := hand_over 0 derate 0.05
 # $(call SYNTH_CMD,SDC,PATHS,DIR): synthesizes DUT_TOP into DIR with the
 # units of SYNTH_KEEP kept as modules, and writes the reports and the timing
 # of each path group of PATHS. Macros' libraries go last, because the first
-# library sets the time unit.
+# library sets the time unit. The inner stages go to DIR/stages, where the
+# equivalence check takes them as hints.
 SYNTH_CMD       = $(SYNTH_EXE) $(SYNTH_SCRIPT) top=$(DUT_TOP) flist=$(RTL_F) \
                   sdc=$(1) paths=$(2) out=$(3) threads=$(NPROC) reset=$(DUT_RESET) \
+                  stages=$(3)/stages \
                   "libs=$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" "lefs=$(SYNTH_LEFS)" \
                   "dont_use=$(SYNTH_DONT_USE)" "keep=$(SYNTH_KEEP)" \
                   "figures=$(SYNTH_FIGURES)"
@@ -117,3 +119,33 @@ SYNTH_SUMMARY_CMD = python3 $(SYNTH_SUMMARY) $(1) $(DUT_TOP) $(2)
 # -----------------------------------------------------------------------------
 TOOL_VERSION_CMDS := "$(SIM_EXE) --version" "$(ELAB_EXE) --version" \
                      "$(ROUTER_EXE) --version" "$(EQUIV_EXE) --version"
+
+# -----------------------------------------------------------------------------
+# Equivalence and netlist simulation
+# -----------------------------------------------------------------------------
+EQUIV_SCRIPT    := tools/equiv.py
+
+# Cells without logic that layout adds, as declared by the platform's empty.v
+EQUIV_IGNORED   := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
+                   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R \
+                   DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+# $(call EQUIV_CMD,NETLIST,HINTS,DIR): proves NETLIST equal to the RTL of
+# RTL_F in DIR, with the RAM macro a box compared at its pins. HINTS is the
+# stage folder of the synthesis run that built the netlist.
+EQUIV_CMD       = python3 $(EQUIV_SCRIPT) --dir $(3) --netlist $(1) --hints $(2) \
+                  --top $(DUT_TOP) --flist $(RTL_F) --macro $(RAM_MACRO) \
+                  --macro-model $(RAM_MACRO_V) --libs $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) \
+                  --clocks $(DUT_CLOCK) --ignored-cells $(EQUIV_IGNORED) \
+                  --threads $(EQUIV_THREADS) --budget $(EQUIV_BUDGET_S) \
+                  --exe $(EQUIV_EXE) --ref-exe $(SYNTH_EXE)
+
+# Cell models of the platform. empty.v declares the tap, fill and decap cells.
+GATE_CELL_DIR    = $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+
+# $(call GATESIM_RUN,NETLIST,SEED,PLUSARGS): one test on a netlist in four
+# states from X, with the timing paths and checks of the cell models off
+GATESIM_RUN      = $(SIM_EXE) sim --timescale $(TIMESCALE) -nospecify \
+                   $(1) $(GATE_CELL_MODELS) $(RAM_MODEL) -f $(GATESIM_TB_F) \
+                   --top $(TB_TOP) --seed $(2) $(3)
