@@ -436,6 +436,68 @@ formal:
 	[ $$failed -eq 0 ]
 
 # -----------------------------------------------------------------------------
+# Netlist checks
+# -----------------------------------------------------------------------------
+# make equiv proves a netlist equal to the RTL in the equivalence checker,
+# with the predictor RAM macros compared at their pins. NETLIST is the netlist
+# of make synth unless given, and NETLIST_HINTS the inner stages of the
+# synthesis run that built it. make equiv-routed proves the routed netlist of
+# make layout, with the stages of the synthesis inside that target.
+NETLIST         ?= $(SYNTH_DIR)/$(DUT_TOP).v
+NETLIST_HINTS   ?= $(SYNTH_DIR)/stages
+EQUIV_DIR       ?= $(BUILD)/equiv
+EQUIV_THREADS   ?= 4
+EQUIV_BUDGET_S  ?= 3600
+
+# make gatesim runs one top-level test on the synthesized netlist in the
+# simulator, with the PDK's cell models and four states from X, and the bound
+# checkers left out because they name RTL nets. +reset_x_check fails the test
+# when a valid, ready or room output is unknown after reset.
+GATESIM_DIR     := $(BUILD)/gatesim
+GATESIM_TB_F    := dv/tb_netlist.f
+GATESIM_TEST    ?= rand_mix
+GATESIM_SEED    ?= 1
+GATESIM_TIMEOUT ?= 1800
+
+.PHONY: equiv equiv-routed gatesim
+
+equiv: check-tools
+	@echo '$(call EQUIV_CMD,$(NETLIST),$(NETLIST_HINTS),$(EQUIV_DIR))'
+	@if $(call EQUIV_CMD,$(NETLIST),$(NETLIST_HINTS),$(EQUIV_DIR)); \
+	then echo "equiv: 1 passed, 0 failed"; else echo "equiv: 0 passed, 1 failed"; exit 1; fi
+
+equiv-routed:
+	@if [ -z "$(PNR_NETLIST)" ] || [ -z "$(PNR_SYNTH_DIR)" ]; then \
+	  echo "equiv-routed: PNR_NETLIST or PNR_SYNTH_DIR is not set"; echo "equiv: 0 passed, 1 failed"; exit 1; fi
+	@$(MAKE) equiv NETLIST=$(PNR_NETLIST) NETLIST_HINTS=$(PNR_SYNTH_DIR)/stages \
+	  EQUIV_DIR=$(BUILD)/equiv_routed
+
+gatesim: check-tools
+	@rm -rf $(GATESIM_DIR); mkdir -p $(GATESIM_DIR)
+	@status=0; \
+	for file in $(NETLIST) $(GATE_CELL_MODELS) $(RAM_MODEL) $(GATESIM_TB_F); do \
+	  if [ ! -s $$file ]; then echo "gatesim: $$file is missing or empty"; status=1; fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gatesim: 0 passed, 1 failed"; exit 1; fi
+	@echo '$(call GATESIM_RUN,$(NETLIST),$(GATESIM_SEED),+test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) +reset_x_check)'
+	@log=$(GATESIM_DIR)/$(GATESIM_TEST).$(GATESIM_SEED).log; start=$$(date +%s); rc=0; \
+	timeout -k 10 $(GATESIM_TIMEOUT) $(call GATESIM_RUN,$(NETLIST),$(GATESIM_SEED),+test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) +reset_x_check) \
+	  > $$log 2>&1 < /dev/null || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL wall-clock time-out of $(GATESIM_TIMEOUT) s"; \
+	elif [ $$rc -ne 0 ]; then verdict="FAIL exit code $$rc"; \
+	elif grep -q 'TEST FAILED' $$log; then verdict="FAIL TEST FAILED line"; \
+	elif grep -Eq '$(SIM_RUN_ERROR_RE)' $$log; then verdict="FAIL error message"; \
+	elif ! grep -q '^TEST PASSED' $$log; then verdict="FAIL no TEST PASSED line"; \
+	elif ! grep -q '^RESET X CHECK: ' $$log; then verdict="FAIL no line of the reset X check"; \
+	else verdict=PASS; fi; \
+	grep -E '^(RESET X CHECK|TEST FAILED)' $$log || true; \
+	printf '%-4s  netlist    %-32s  seed %-10s  %4s s  %s\n' \
+	  "$${verdict%% *}" "$(GATESIM_TEST)" "$(GATESIM_SEED)" "$$seconds" "$${verdict#PASS}"; \
+	if [ "$$verdict" = PASS ]; then echo "gatesim: 1 passed, 0 failed"; \
+	else tail -n 20 $$log; echo "gatesim: 0 passed, 1 failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
 # Clean
 # -----------------------------------------------------------------------------
 clean:
