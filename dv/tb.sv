@@ -114,13 +114,54 @@ module tb;
   // ===========================================================================
   // Observation points
   // ===========================================================================
+  // Synthesis renames the nets of nas_lsu, so the netlist run reads the same
+  // events at the ports of the units, which it keeps.
+`ifdef NAS_NETLIST
+  assign bus.obs_sq_cmp = dut.u_csr.ldp_sq_cmp_event;
+  assign bus.obs_fwd    = dut.u_csr.ldp_fwd_event;
+  assign bus.obs_sel    = dut.u_lsm.lsm_sel_valid_c0;
+`else
   assign bus.obs_sq_cmp = dut.ldp_sq_cmp_event;
   assign bus.obs_fwd    = dut.ldp_fwd_event;
   assign bus.obs_sel    = dut.lsm_sel_valid_c0;
+`endif
 
   // The signal bundle has no member for this net, so it is driven into the
   // package, where the reference model reads it.
+`ifdef NAS_NETLIST
+  always_comb obs_walk_event = dut.u_sq.ldp_walk_event;
+`else
   always_comb obs_walk_event = dut.ldp_walk_event;
+`endif
+
+  // ===========================================================================
+  // Control outputs known after reset
+  // ===========================================================================
+  // With +reset_x_check every sample after reset checks the valid, ready and
+  // room outputs for X. A run from X fails here if a control flop lacks its
+  // reset, because an unreset flop can still read as 0 in a two-state run.
+  bit     reset_x_check;
+  longint reset_x_samples;
+
+  initial reset_x_check = $test$plusargs("reset_x_check");
+
+  function automatic void check_control_known();
+    if (bus.rst_n !== 1'b1) return;
+    reset_x_samples++;
+    if ($isunknown({bus.disp_ready, bus.disp_lq_room, bus.disp_sq_room, bus.disp_resp_valid,
+                    bus.wb_valid, bus.cmpl_valid, bus.ordf_valid, bus.l1ld_req_valid,
+                    bus.l1dr_req_valid, bus.reg_req_ready, bus.reg_resp_valid}))
+      fail($sformatf({"control output unknown after reset: disp_ready %b lq_room %b sq_room %b ",
+                      "disp_resp %b wb %b cmpl %b ordf %b l1ld %b l1dr %b reg %b/%b"},
+                     bus.disp_ready, bus.disp_lq_room, bus.disp_sq_room, bus.disp_resp_valid,
+                     bus.wb_valid, bus.cmpl_valid, bus.ordf_valid, bus.l1ld_req_valid,
+                     bus.l1dr_req_valid, bus.reg_req_ready, bus.reg_resp_valid));
+  endfunction
+
+  function automatic void report_control_known();
+    if (reset_x_samples == 0) fail("reset X check: no sample after reset");
+    else $display("RESET X CHECK: %0d samples after reset checked", reset_x_samples);
+  endfunction
 
   // ===========================================================================
   // Cycle loop
@@ -142,9 +183,11 @@ module tb;
       #1;
       env.drive_late();
       #7;
+      if (reset_x_check) check_control_known();
       env.sample();
       if (env.finished) break;
     end
+    if (reset_x_check) report_control_known();
     env.finish();
   end
 
