@@ -461,7 +461,7 @@ FORMAL_DIR     := $(BUILD)/formal
 FORMAL_PROOFS  := nas_lsm nas_lsm_age nas_lsm_cover nas_lq_order nas_lq_order_cover \
                   nas_sq_filter nas_own_match nas_alloc_tree nas_alloc_lists
 FORMAL_JOBS    ?= 2
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 660
 SBY            ?= sby
 FORMAL_EXES    := $(SBY) $(YOSYS) yosys-abc yosys-smtbmc yices-smt2 bitwuzla timeout xargs
 

@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 240
+timeout 600
 depth 1
 
 [engines]

@@ -22,7 +22,8 @@ Verilog-2005 for ASAP7 at 400 MHz.
                     └─────────────▲──────────────┘                               │ writeback x2
  store operands ─►┌───────────────┴─────────────┐ drain ┌──────────────┐         ▼
  store data ─────►│ nas_sq (SQ, store-address   │──────►│ nas_amo      │  L1 drain, completion
-                  │ pipe, drain, filter)        │       │ ports        │◄──────►
+                  │ pipe, drain, filter, index  │       │ ports        │◄──────►
+                  │ table)                      │       │              │
                   └─────────────────────────────┘       └──────────────┘
 ```
 
@@ -34,7 +35,7 @@ Verilog-2005 for ASAP7 at 400 MHz.
 | `dv/` | Top-level testbench, bound checkers (`dv/sva`), unit smoke tests (`dv/unit`), reference programs (`dv/tests/cases`), mutants (`dv/mutants`) |
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `design_review.rst`, `protocol_models.rst` |
 | `model/` | Murphi models of the L1 messages and the ordering pipe |
-| `syn/` | Timing constraints and path groups |
+| `syn/` | Timing constraints, path groups, layout settings (`config.mk`), power grid, layout hooks and the layout summary script |
 | `include/` | C register header `nas_lsu_regs.h` |
 | `tools/` | Everything specific to the team's simulator, synthesis, router and equivalence checker, with versions (`tools/README.rst`) |
 
@@ -51,8 +52,10 @@ Verilog-2005 for ASAP7 at 400 MHz.
 - 64 x 48 load scheduling matrix, oldest-ready select per pipe with thread
   round robin, issue of a thread's oldest ready load within four cycles.
 - One store-queue entry read and one address comparison per load pipe per
-  cycle, through the one-hot forwarding prediction, and a second predicted
-  store compared in the following cycle (forwarding walk).
+  cycle, through the one-hot forwarding prediction, and a second store
+  compared in the following cycle (forwarding walk): the store that a
+  per-thread store index table (64 buckets of two ways, by word address)
+  names, or else the second predicted store.
 - Resolution and pre-commit searches of the load queue with recheck marks,
   a 12-store pre-commit search window per thread, searched-store filter of
   128 buckets per thread, coherence search for invalidations and for the
@@ -81,13 +84,21 @@ lists. `make test` runs the unit smoke tests in the simulator and every line of
 combinational loops and undriven or multiply driven nets. `make coverage`
 runs the test list again in a Verilator build with line and branch coverage
 and fails below 90 % of the RTL's lines or branches (the predictor RAM model
-is excluded, and runs of known issues are not counted). `make mutants`
+is excluded, and runs of known issues are not counted), or when a cover
+point of the test plan (`dv/README.rst`, Section 8) is not hit and not listed
+there as unreachable. `make mutants`
 applies each of the 30 drawn faults of `dv/mutants/mutants.tsv` (deliberate
 test bugs, applied to a copy) and runs its unit's test, and fails on a
 survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
-scheduling matrix and the filter at reduced sizes, the ownership check and
-the allocator's pick and count trees at full size) and fails on any failed,
-undecided or timed-out proof. `make synth` and `make model` run outside CI.
+scheduling matrix, the ordering checker, the filter and the allocator's free
+lists at reduced sizes, the ownership check and the allocator's pick and
+count trees at full size) and fails on any failed, undecided or timed-out
+proof. `make synth`, `make model` and `make pnr` run outside CI. `make pnr`
+is the release step: synthesis and layout under the stock OpenROAD flow at
+both corners (`make layout`), the routed netlist proved equal to the RTL by
+the equivalence checker (`make equiv-routed`), and `rand_mix` on the
+synthesized netlist from X in the simulator, with every control output
+checked for X after reset (`make gatesim`).
 The tools that run each step are listed in `tools/README.rst`.
 
 ## Results
