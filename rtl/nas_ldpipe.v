@@ -81,6 +81,10 @@ module nas_ldpipe (
     wb_data,
     wb_trap,
     wb_cause,
+    ldp_train_valid_c4,
+    ldp_train_idx_c4,
+    ldp_train_thread_c4,
+    ldp_train_dist_c4,
     ldp_sq_cmp_event,
     ldp_fwd_event,
     ldp_walk_event,
@@ -201,6 +205,12 @@ module nas_ldpipe (
   output wire [DATA_W-1:0]                   wb_data;
   output wire                                wb_trap;
   output wire [CAUSE_W-1:0]                  wb_cause;
+
+  // training from a filter wait
+  output wire                                ldp_train_valid_c4;
+  output wire [LQ_IDX_W-1:0]                 ldp_train_idx_c4;
+  output wire [TID_W-1:0]                    ldp_train_thread_c4;
+  output wire [DIST_W-1:0]                   ldp_train_dist_c4;
 
   // events
   output wire                                ldp_sq_cmp_event;
@@ -530,7 +540,13 @@ module nas_ldpipe (
   reg  [TAG_W-1:0]                           c3_wait_tag_q;
   reg  [DATA_W-1:0]                          c3_forward_data_q;
   reg                                        c3_again_q;
+  reg                                        c3_train_q;
+  reg  [DIST_W-1:0]                          c3_train_dist_q;
   wire                                       c3_walk_forward;
+  wire [DIST_W-1:0]                          c2_train_dist;
+
+  // distance of the table's candidate, (store tail - 1 - tag) mod 64
+  assign c2_train_dist = c2_tail_last[DIST_W-1:0] - c2_hint_tag[DIST_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,6 +564,8 @@ module nas_ldpipe (
       c3_full_forward_q <= 1'b0;
       c3_wait_tag_q     <= {TAG_W{1'b0}};
       c3_again_q        <= 1'b0;
+      c3_train_q        <= 1'b0;
+      c3_train_dist_q   <= {DIST_W{1'b0}};
     end else begin
       c3_valid_q <= c2_first || c3_walk_forward;
       c3_again_q <= c3_walk_forward;
@@ -564,10 +582,13 @@ module nas_ldpipe (
         c3_filter_wait_q  <= c2_filter_wait;
         c3_full_forward_q <= c2_full_forward;
         c3_wait_tag_q     <= c2_wait_tag;
+        c3_train_q        <= c2_hint_any;
+        c3_train_dist_q   <= c2_train_dist;
       end else if (c3_walk_forward) begin
         c3_partial_q      <= 1'b0;
         c3_filter_wait_q  <= 1'b0;
         c3_full_forward_q <= 1'b1;
+        c3_train_q        <= 1'b0;
       end
     end
   end
@@ -710,5 +731,49 @@ module nas_ldpipe (
   assign wb_data    = c4_data_q;
   assign wb_trap    = c4_trap_q;
   assign wb_cause   = c4_cause_q;
+
+  // ===========================================================================
+  // Training from a filter wait
+  // ===========================================================================
+  // A load that waits for the filter while its table bucket holds an older,
+  // overlapping store other than its FP trains the predictor with that
+  // store's distance. No search may flag such a load when the store's
+  // searches ended before it issued, and then it would wait in every instance.
+  reg                                        c4_train_q;
+  reg  [LQ_IDX_W-1:0]                        c4_train_idx_q;
+  reg  [TID_W-1:0]                           c4_train_thread_q;
+  reg  [ROB_TAG_W-1:0]                       c4_train_rob_tag_q;
+  reg  [DIST_W-1:0]                          c4_train_dist_q;
+  wire                                       c3_train;
+  wire                                       c4_train_kill;
+
+  assign c3_train = c3_pass && !c3_again_q && c3_train_q && !c3_trap_q && !c3_partial &&
+                    c3_filter_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c4_train_q         <= 1'b0;
+      c4_train_idx_q     <= {LQ_IDX_W{1'b0}};
+      c4_train_thread_q  <= {TID_W{1'b0}};
+      c4_train_rob_tag_q <= {ROB_TAG_W{1'b0}};
+      c4_train_dist_q    <= {DIST_W{1'b0}};
+    end else begin
+      c4_train_q <= c3_train;
+      if (c3_pass && c3_train_q) begin
+        c4_train_idx_q     <= c3_idx_q;
+        c4_train_thread_q  <= c3_thread_q;
+        c4_train_rob_tag_q <= c3_rob_tag_q;
+        c4_train_dist_q    <= c3_train_dist_q;
+      end
+    end
+  end
+
+  assign c4_train_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                                   c4_train_thread_q, c4_train_rob_tag_q);
+
+  assign ldp_train_valid_c4  = c4_train_q && !c4_train_kill;
+  assign ldp_train_idx_c4    = c4_train_idx_q;
+  assign ldp_train_thread_c4 = c4_train_thread_q;
+  assign ldp_train_dist_c4   = c4_train_dist_q;
 
 endmodule

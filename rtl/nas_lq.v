@@ -45,6 +45,10 @@ module nas_lq (
     ldp_res_kind_c3,
     ldp_res_mshr_c3,
     ldp_res_wait_tag_c3,
+    ldp_train_valid_c4,
+    ldp_train_idx_c4,
+    ldp_train_thread_c4,
+    ldp_train_dist_c4,
     l1fill_valid,
     l1fill_mshr,
     l1inv_valid,
@@ -158,6 +162,12 @@ module nas_lq (
   input  wire [LD_PIPES*RES_KIND_W-1:0]      ldp_res_kind_c3;
   input  wire [LD_PIPES*MSHR_W-1:0]          ldp_res_mshr_c3;
   input  wire [LD_PIPES*TAG_W-1:0]           ldp_res_wait_tag_c3;
+
+  // training from a filter wait
+  input  wire [LD_PIPES-1:0]                 ldp_train_valid_c4;
+  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_train_idx_c4;
+  input  wire [LD_PIPES*TID_W-1:0]           ldp_train_thread_c4;
+  input  wire [LD_PIPES*DIST_W-1:0]          ldp_train_dist_c4;
 
   // L1 fill, invalidation and drain
   input  wire                                l1fill_valid;
@@ -440,6 +450,8 @@ module nas_lq (
   wire [2*TID_W-1:0]                         search_thread;
   wire [NAS_THREADS-1:0]                     train_push;
   wire [NAS_THREADS-1:0]                     train_lost;
+  wire [LD_PIPES-1:0]                        filter_push;
+  wire [LD_PIPES-1:0]                        filter_lost;
 
   nas_lq_search u_search (
       .clk                   (clk),
@@ -528,6 +540,10 @@ module nas_lq (
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),
       .flag_tag              (flag_tag),
+      .ldp_train_valid_c4    (ldp_train_valid_c4),
+      .ldp_train_idx_c4      (ldp_train_idx_c4),
+      .ldp_train_thread_c4   (ldp_train_thread_c4),
+      .ldp_train_dist_c4     (ldp_train_dist_c4),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),
@@ -538,7 +554,9 @@ module nas_lq (
       .lq_train_dist         (lq_train_dist),
       .lq_train_hold         (lq_train_hold),
       .train_push            (train_push),
-      .train_lost            (train_lost)
+      .train_lost            (train_lost),
+      .filter_push           (filter_push),
+      .filter_lost           (filter_lost)
   );
 
   // ===========================================================================
@@ -550,6 +568,7 @@ module nas_lq (
   wire unused_nets;
 
   assign unused_nets = ^{disp_kind, alloc_load_tag_d0, unused_grant, mark_valid, search_flag,
-                         search_mark, search_thread, train_push, train_lost};
+                         search_mark, search_thread, train_push, train_lost,
+                         filter_push, filter_lost};
 
 endmodule

@@ -325,6 +325,10 @@ module nas_lsu (
   wire [LD_PIPES*RES_KIND_W-1:0]        ldp_res_kind_c3;
   wire [LD_PIPES*MSHR_W-1:0]            ldp_res_mshr_c3;
   wire [LD_PIPES*TAG_W-1:0]             ldp_res_wait_tag_c3;
+  wire [LD_PIPES-1:0]                   ldp_train_valid_c4;
+  wire [LD_PIPES*LQ_IDX_W-1:0]          ldp_train_idx_c4;
+  wire [LD_PIPES*TID_W-1:0]             ldp_train_thread_c4;
+  wire [LD_PIPES*DIST_W-1:0]            ldp_train_dist_c4;
   wire [LD_PIPES-1:0]                   ldp_sq_cmp_event;
   wire [LD_PIPES-1:0]                   ldp_fwd_event;
   wire [LD_PIPES-1:0]                   ldp_ld_req_valid;
@@ -594,6 +598,10 @@ module nas_lsu (
       .ldp_res_kind_c3       (ldp_res_kind_c3),
       .ldp_res_mshr_c3       (ldp_res_mshr_c3),
       .ldp_res_wait_tag_c3   (ldp_res_wait_tag_c3),
+      .ldp_train_valid_c4    (ldp_train_valid_c4),
+      .ldp_train_idx_c4      (ldp_train_idx_c4),
+      .ldp_train_thread_c4   (ldp_train_thread_c4),
+      .ldp_train_dist_c4     (ldp_train_dist_c4),
       .l1fill_valid          (l1fill_valid),
       .l1fill_mshr           (l1fill_mshr),
       .l1inv_valid           (l1inv_valid),
@@ -736,6 +744,10 @@ module nas_lsu (
           .wb_data               (wb_data[pipe*DATA_W+:DATA_W]),
           .wb_trap               (wb_trap[pipe]),
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
+          .ldp_train_valid_c4    (ldp_train_valid_c4[pipe]),
+          .ldp_train_idx_c4      (ldp_train_idx_c4[pipe*LQ_IDX_W+:LQ_IDX_W]),
+          .ldp_train_thread_c4   (ldp_train_thread_c4[pipe*TID_W+:TID_W]),
+          .ldp_train_dist_c4     (ldp_train_dist_c4[pipe*DIST_W+:DIST_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
           .ldp_fwd_event         (ldp_fwd_event[pipe]),
           .ldp_walk_event        (ldp_walk_event[pipe]),

@@ -70,7 +70,12 @@ module nas_lq_sva (
     search_thread,
     coh_flag,
     train_push,
-    train_lost
+    train_lost,
+    ldp_train_valid_c4,
+    ldp_train_idx_c4,
+    ldp_train_thread_c4,
+    filter_push,
+    filter_lost
 );
 
 `include "nas_params.vh"
@@ -151,6 +156,11 @@ module nas_lq_sva (
   input  logic [LQ_ENTRIES-1:0]               coh_flag;
   input  logic [NAS_THREADS-1:0]              train_push;
   input  logic [NAS_THREADS-1:0]              train_lost;
+  input  logic [LD_PIPES-1:0]                 ldp_train_valid_c4;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_train_idx_c4;
+  input  logic [LD_PIPES*TID_W-1:0]           ldp_train_thread_c4;
+  input  logic [LD_PIPES-1:0]                 filter_push;
+  input  logic [LD_PIPES-1:0]                 filter_lost;
 
   // ===========================================================================
   // Reference functions
@@ -478,6 +488,12 @@ module nas_lq_sva (
                        int'(lq_train_valid && pred_train_ready && (lq_train_thread == TID_W'(t)));
       if (train_push[t]) train_fill++;
     end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (filter_push[p]) begin
+        train_fill++;
+        queued_next[ldp_train_thread_c4[p*TID_W+:TID_W]]++;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,6 +513,54 @@ module nas_lq_sva (
                    (train_lost[0] -> train_count_q == TRAIN_DEPTH) &&
                    (train_push[1] -> train_count_q + int'(train_push[0]) < TRAIN_DEPTH) &&
                    (train_lost[1] -> train_count_q + int'(train_push[0]) == TRAIN_DEPTH));
+
+  // A filter-wait training is pushed only after the ordering-flush pushes of
+  // the cycle, and only for a load that reported a drain wait one cycle
+  // before and is still in the queue.
+  int filter_room;
+
+  always_comb begin
+    filter_room = train_count_q + int'(train_push[0]) + int'(train_push[1]);
+  end
+
+  logic [LD_PIPES-1:0]          drain_wait_q;
+  logic [LD_PIPES*LQ_IDX_W-1:0] drain_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait_q <= '0;
+      drain_idx_q  <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        drain_wait_q[p] <= ldp_res_valid_c3[p] &&
+                           ldp_res_kind_c3[p*RES_KIND_W+:RES_KIND_W] == RES_WAIT_DRAIN;
+      end
+      drain_idx_q <= ldp_res_idx_c3;
+    end
+  end
+
+  a_filter_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (filter_push[0] -> filter_room < TRAIN_DEPTH) &&
+                   (filter_lost[0] -> filter_room == TRAIN_DEPTH) &&
+                   (filter_push[1] -> filter_room + int'(filter_push[0]) < TRAIN_DEPTH) &&
+                   (filter_lost[1] -> filter_room + int'(filter_push[0]) == TRAIN_DEPTH));
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_filter_train
+    a_filter_train_after_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ldp_train_valid_c4[p] |->
+                     drain_wait_q[p] &&
+                     drain_idx_q[p*LQ_IDX_W+:LQ_IDX_W] == ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W] &&
+                     lq_valid[ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     lq_thread[ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]*TID_W+:TID_W] ==
+                     ldp_train_thread_c4[p*TID_W+:TID_W]);
+
+    a_filter_push_or_lost :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ldp_train_valid_c4[p] == (filter_push[p] || filter_lost[p]) &&
+                     !(filter_push[p] && filter_lost[p]));
+  end
 
   // ROB tag of the request that the thread's last push or loss named
   logic [NAS_THREADS-1:0]           pushed_q;
