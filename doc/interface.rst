@@ -147,8 +147,10 @@ after entries are taken or returned.
 thread ``t``, and for a few cycles while the predictor is trained (both
 threads). After an ordering-flush request of thread ``t``, ``disp_ready[t]``
 stays low until the training of that violation is written or dropped, so the
-re-executed load is dispatched with its new prediction. Dispatch must not
-depend on ready rising at a given time.
+re-executed load is dispatched with its new prediction. A load of thread
+``t`` that waits for older stores to drain can also train the predictor, and
+``disp_ready[t]`` is then low in the same way until that training is written
+or dropped. Dispatch must not depend on ready rising at a given time.
 
 ``disp_resp_valid[s]`` is high in the cycle after slot ``s`` was accepted.
 For a load it carries the LQ index, for a store the SQ index. The index is

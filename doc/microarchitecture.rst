@@ -452,7 +452,8 @@ Signal                        Meaning
                               already on ``ordf_valid``
 ``lq_train_*``                Training request (thread, predictor index,
                               distance), the head of a four-entry queue, held
-                              until ``pred_train_ready``
+                              until ``pred_train_ready``. Requests come from
+                              ordering flushes and from filter waits.
 ``lq_train_hold[t]``          ``pred_train_pending[t]`` is high, or a training
                               request of thread ``t`` waits in the queue
 ============================  ===============================================
@@ -489,6 +490,10 @@ Signal                        Meaning
                               ``RES_WAIT_STORE`` and ``RES_WAIT_DRAIN`` (wait
                               until ``amo_sq_drain_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
+``ldp_train_*_c4``            Training from a filter wait (LQ index, thread,
+                              distance) of the load that reported
+                              ``RES_WAIT_DRAIN`` in the previous cycle. Low
+                              when a flush kills the load in this cycle.
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
 ``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
                               outcome)
@@ -741,6 +746,30 @@ load pushes a second request, and a load killed in its pick cycle pushes
 none. While a request of a thread waits in the queue or is with the
 predictor, ``lq_train_hold`` keeps the thread's dispatch ready low, so the
 re-executed load sees its own training. A push into a full queue is dropped.
+
+A load whose store finished both searches before the load issued is flagged
+by no search, so without another training it would wait for the filter in
+every instance. A load that reports ``RES_WAIT_DRAIN`` therefore also trains
+the predictor when its table bucket, read in c1, holds a way that is older
+than the load by its store tail, writes one of its bytes and does not name
+its FP entry. The younger such way gives the distance
+(``store tail - 1 - tag``), chosen in the first c2 cycle as the walk's
+candidate is. The pipe registers the request and offers it in c4
+(``ldp_train_*_c4``) unless a flush kills the load in that cycle. The LQ
+reads the load's predictor index from the entry and pushes the request
+behind the ordering-flush pushes of the same cycle, so those keep their
+room. From the queue on, the request takes the same path as one from an
+ordering flush, with the same dispatch hold and the same drops, and the
+predictor never overwrites an entry of the other thread for it. This
+training makes no SQ address comparison. It is counted in ``CNT_TRAIN`` with
+the others, because the register map has no free counter.
+
+The training cannot reach a store that has left its bucket. A word written
+by three or more stores keeps only the two youngest, so a load of bytes that
+only an evicted store wrote finds no qualifying way and keeps waiting for
+the filter. The load at PC ``0x800000d4`` of ``replay_spill_fill`` is such a
+load, because its word is also written by the two younger stores at
+``0x800000ac`` and ``0x800000b0``.
 
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
