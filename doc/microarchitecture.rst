@@ -771,6 +771,11 @@ the filter. The load at PC ``0x800000d4`` of ``replay_spill_fill`` is such a
 load, because its word is also written by the two younger stores at
 ``0x800000ac`` and ``0x800000b0``.
 
+The table holds no address, so a way of another word that shares the load's
+bucket can train a distance to an unrelated store. The next instance then
+compares that store and finds another word, so the cost is the dispatch
+hold of each such training and never a wrong forward.
+
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
 a hash of the 8-byte word address. A store is counted from its pre-commit

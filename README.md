@@ -100,11 +100,11 @@ requirements' figures.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 74.7 % and 82.7 %, `rmw_loop` 98.9 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 98.6 %, `list_walk` 88.2 % and 86.8 %, `store_distance` 28 of 29 cases in both | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | 49.3 % and 50.0 % | `make test` |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 89.3 % and 92.0 %, `rmw_loop` 99.3 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 97.7 %, `list_walk` 93.7 % and 90.8 %, `store_distance` 28 of 28 and 28 of 29 cases | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | 85.1 % and 80.7 % | `make test` |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 92.1 % and 91.7 % (each thread as B, 0.976 loads per cycle alone) | `make test` (`fairness_store_miss`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
-| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
+| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.568 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | 99.1 % of lines, 99.0 % of branches | `make coverage` |
@@ -121,25 +121,36 @@ cells) and the store queue (66,980 cells).
 
 ## Known issues
 
-Each known issue is listed with its reason. The first two are failing tests
-that stay in the list, marked `known` in `dv/tests.txt`.
+Each known issue is listed with its reason. The first three are failing tests
+that stay in the list, marked `known` in `dv/tests.txt`. Their figures are
+from `make test` (seed 1), and the misses by PC from single simulator runs
+with every miss printed.
 
-- `replay_list_walk` forwards 81.2 % (simulator) and 68.7 % (Verilator) of
-  its warm forwarding cases without an ordering flush, against the 97 %
-  target. Most misses are loads of the
-  in-place list reversal (PCs `0x8000012c` and `0x80000130`), whose store is
-  the third or a later predicted store, while the forwarding walk stops at
-  the second, as the specification states. Two changes were made for this
-  trace (the walk, and training from the youngest flagging store); its best
-  figure was 82.1 %. The count of warm cases also differs between the two
-  simulators, because it depends on operand timing.
-- `replay_store_distance` has four forwarding cases. With the random draws of
-  the atomics models, later copies of its loads run before the first copy
-  has trained the predictor, and it forwards two of them.
+- `replay_spill_fill` forwards 89.3 % (simulator) and 92.0 % (Verilator) of
+  its warm cases, against the 97 % target. The simulator's 139 misses are 57
+  drain waits, 77 L1 reads and 5 ordering flushes. The load at
+  `0x800000d4` waits for the drain in 40 instances, because its store at
+  `0x800000a8` is evicted from the store index table by the two younger
+  stores to other bytes of its word, so training from a filter wait finds no
+  way for it. In 44 of the L1 reads the store drained within five cycles of
+  the load's first select.
+- `replay_list_walk` forwards 93.7 % (simulator) and 90.8 % (Verilator). The
+  simulator's 34 misses are 19 L1 reads, 9 drain waits and 6 ordering
+  flushes. The largest group is 13 L1 reads at PCs `0x8000012c` and
+  `0x80000130` of the in-place list reversal, whose FP names another store
+  and which have no FP1, so they do not walk.
+- `replay_store_distance` forwards 28 of 29 cases in Verilator, the other
+  waiting for the drain, and all 28 in the simulator.
 - Loads of a store-heavy stream still meet counts of unrelated stores in the
   searched-store filter and wait for the drain: `fairness_store_miss`'s
-  stream commits about 1.13 loads per cycle alone, against 1.53 with the
-  earlier four-store search window and 32 buckets.
+  stream commits 0.976 loads per cycle alone (`make test`), against 1.53
+  with the earlier four-store search window and 32 buckets. Training from a
+  filter wait lowered it from 1.132. The store index table holds no address,
+  so a way of another word in the load's bucket trains a distance to an
+  unrelated store, and each such training holds the thread's dispatch. With
+  the training limited to loads without a prediction the rate stays at
+  1.132, and `list_walk` then forwards 91.3 % instead of 93.7 % in the
+  simulator (single runs, seed 1).
 - An SC or AMO of one thread waits while the other thread's is running,
   because one sequencer serves both.
 - The scheduling-matrix and filter proofs run at reduced sizes, the matrix
