@@ -23,10 +23,14 @@
     localparam int PART_REUSE    = 6;
     localparam int PART_FLUSH    = 7;
     localparam int PART_MINIMUM  = 8;
+    localparam int PART_TRAIN    = 9;
 
     localparam int NODES         = 4;
     localparam int MINIMUM_NODES = 3;
     localparam int HOLD_LIMIT    = 400;
+    localparam int TRAIN_ROUNDS  = 3;
+    localparam int TRAIN_LATER   = TRAIN_ROUNDS - 1;
+    localparam int TRAIN_HOLD    = 20;
 
     int        line_next;
 
@@ -35,7 +39,7 @@
     endfunction
 
     function bit handles(string name);
-      return name inside {"walk_address_hint"};
+      return name inside {"walk_address_hint", "train_from_filter_wait"};
     endfunction
 
     function void setup(string name);
@@ -240,6 +244,21 @@
       close_episode(e);
     endfunction
 
+    // A store S of the load's word is searched before the load's operand is
+    // sent, so no search flags the load. Its PC is never taught, so the
+    // first round waits for the filter, and the later rounds must forward
+    // directly from the training of that wait.
+    function void filter_train(int t, int round);
+      nas_episode e;
+      bit [63:0]  line;
+      e    = open_episode(round);
+      line = fresh_line(t);
+      e.at["part"] = longint'(PART_TRAIN);
+      void'(put(e, "S", t, KIND_STORE, 2'd3, line, 0, 0));
+      void'(put(e, "L", t, KIND_LOAD, 2'd3, line, WITHHELD, 0, part_pc(t, PART_TRAIN)));
+      close_episode(e);
+    endfunction
+
     function void build();
       eps.delete();
       cur       = -1;
@@ -248,6 +267,12 @@
       finished  = 1'b0;
       line_next = 0;
       pc_next   = 64'h0000_0000_8038_0000;
+      if (test == "train_from_filter_wait") begin
+        for (int t = 0; t < THREADS; t++)
+          for (int round = 0; round < TRAIN_ROUNDS; round++) filter_train(t, round);
+        for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
+        return;
+      end
       if (test != "walk_address_hint") fail($sformatf("no script for %s", test));
       for (int t = 0; t < THREADS; t++) teach_all(t);
       for (int r = 0; r < 2; r++)
@@ -297,7 +322,7 @@
       if (part() inside {PART_SETUP, PART_SC, PART_AMO, PART_REUSE}) rob.disp_max[t] = 1;
       if (!ep.test_case) return;
       case (part())
-        PART_REVERSAL, PART_HALVES, PART_FLUSH: l1.dr_hold = 1'b1;
+        PART_REVERSAL, PART_HALVES, PART_FLUSH, PART_TRAIN: l1.dr_hold = 1'b1;
         PART_REUSE: rob.disp_limit[t] = ep.first[t] + 2;
         PART_MINIMUM: rob.disp_limit[t] = ep.first[t];
         default: ;
@@ -325,6 +350,7 @@
           PART_HALVES:   watch_loads_after_stores();
           PART_REUSE:    watch_reuse();
           PART_FLUSH:    watch_flush();
+          PART_TRAIN:    watch_filter_train();
           default: ;
         endcase
       if (!episode_done()) return;
@@ -521,6 +547,26 @@
       endcase
     endfunction
 
+    // The load's operand follows the store's report, and the drain port opens
+    // TRAIN_HOLD cycles later, so that an untrained load waits for the drain.
+    function void watch_filter_train();
+      int t;
+      t = load_thread();
+      case (ep.stage)
+        0: if (loads_accepted(t) && stores_reported(t)) begin
+          release_addr(ep.op["L"], cycle + 2);
+          ep.at["loads_sent"] = cycle + 2;
+          ep.stage = 1;
+        end
+        1: if (cycle >= ep.get("loads_sent") + longint'(TRAIN_HOLD)) begin
+          l1.dr_hold        = 1'b0;
+          ep.at["hold_off"] = cycle;
+          ep.stage          = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
     // =========================================================================
     // Checks
     // =========================================================================
@@ -688,6 +734,26 @@
         count($sformatf("scenario_hint_flush_after_address_%0d", ep.get("flush_at") - ep.get("SF.addr")));
     endfunction
 
+    function void measure_filter_train();
+      nas_op   o;
+      nas_inst x;
+      o = ep.op["L"];
+      x = o.last_inst;
+      if (ep.get("S.cmpl") >= ep.get("L.req"))
+        fail($sformatf("episode %0d: %s was not reported before the L1 request of %s",
+                       ep.index, ep.op["S"].last_inst.describe(), x.describe()));
+      if (ep.variant != 0) begin
+        void'(check_forward("L", 1'b1, "after a filter wait"));
+        if (x.forwarded && o.named == 0) count("scenario_train_forward");
+      end else if (o.named != 0 || x.forwarded || ep.get("L.sel") == ep.get("L.req") - 1) begin
+        fail($sformatf("episode %0d: untrained load %s did not wait for the drain",
+                       ep.index, x.describe()));
+      end else begin
+        count("scenario_train_filter_waited");
+      end
+      count("scenario_train_checked");
+    endfunction
+
     function void measure();
       if (!ep.test_case) return;
       case (part())
@@ -696,12 +762,22 @@
         PART_HALVES:                 measure_halves();
         PART_REUSE:                  measure_reuse();
         PART_FLUSH:                  measure_flush();
+        PART_TRAIN:                  measure_filter_train();
         default: ;
       endcase
     endfunction
 
     function void requirements();
       if (!finished) fail($sformatf("%0d of %0d episodes ran", cur < 0 ? 0 : cur, eps.size()));
+      if (test == "train_from_filter_wait") begin
+        $display("TRAINTEST %s: %0d episodes, %0d filter waits, %0d forwards after them",
+                 test, eps.size(), stats.get("scenario_train_filter_waited"),
+                 stats.get("scenario_train_forward"));
+        env.need("scenario_train_checked", longint'(THREADS * TRAIN_ROUNDS));
+        env.need("scenario_train_filter_waited", longint'(THREADS));
+        env.need("scenario_train_forward", longint'(THREADS * TRAIN_LATER));
+        return;
+      end
       $display("HINTTEST %s: %0d episodes, %0d reversal loads forwarded from a store chosen by address",
                test, eps.size(), stats.get("scenario_hint_forward_reversal"));
       env.need("scenario_hint_forward_reversal", 1);
