@@ -109,7 +109,7 @@ requirements' figures.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
-| Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second (min and max, every test) | `make test` |
+| Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by address (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
 | Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 89.3 % and 92.0 %, `rmw_loop` 99.3 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 97.7 %, `list_walk` 93.7 % and 90.8 %, `store_distance` 28 of 28 and 28 of 29 cases | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
 | Same figure, random `mixed` trace (not an aliasing kernel) | none | 85.1 % and 80.7 % | `make test` |
@@ -117,18 +117,19 @@ requirements' figures.
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.568 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
-| Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.1 % of lines, 99.0 % of branches | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +53.4 ps with the 5 % synthesis margin (AMO ALU) | `make synth` |
-| Cells, area, flops | none | 255,147 cells, 43,512 um2, 40,510 flops, 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation | 0 ps or more | +557.5, +561.1, +437.0, +1216.0, +212.7, +252.2, +369.7 ps | `make synth` |
+| Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
+| RTL line and branch coverage | at least 90 % each | 99.6 % of lines, 95.1 % of branches | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | 147 of 148 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +148.0 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
+| Cells, area, flops | none | 285,577 cells, 48,072 um2, 46,363 flops, 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +691.7, +552.2, +355.4, +1385.8, +184.0, +148.0, +394.9, +429.9, +713.1, +494.5 ps | `make synth` |
 | Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
-| Formal proofs | pass | 5 of 5 | `make formal` |
+| Formal proofs | pass | 9 of 9 | `make formal` |
 | Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
 
 Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the load queue (95,786
-cells) and the store queue (66,980 cells).
+`build/synth/summary.txt`. The largest units are the store queue (97,816
+cells) and the load queue (95,609 cells).
 
 ## Known issues
 
@@ -164,24 +165,34 @@ with every miss printed.
   simulator (single runs, seed 1).
 - An SC or AMO of one thread waits while the other thread's is running,
   because one sequencer serves both.
-- The scheduling-matrix and filter proofs run at reduced sizes, the matrix
-  proof with the atomics' load hold and select block tied low, and the
-  matrix proof takes about 170 s of its 240 s limit. The allocator's free
-  lists are not proved, because the proof did not finish at the only size at
-  which the allocator builds. Its checker asserts the same invariants in
-  every test.
-- `make coverage` measures RTL lines and branches only. The test plan's
-  cover points are not collected.
-- `nas_lq.v`, `nas_alloc.v` and `nas_ldpipe.v` hold about 700, 660 and 620
-  lines of logic, past the split size of about 600.
+- The scheduling matrix, the ordering checker, the filter and the
+  allocator's free lists are proved at reduced sizes only (8 LQ entries, 4
+  or 6 SQ entries, 32 filter buckets). The ordering proof takes the LQ entry
+  state as free inputs, so it does not show that the load queue presents the
+  right state, and the coherence flags and the training queue are outside it
+  (`dv/formal/README.rst`, Section 6). The allocator proof takes about 170 s
+  on a quiet machine and over 6 minutes on a loaded one, and has a limit of
+  600 s.
+- Two cover points are reached only by random tests (`c_flag_both_searches`
+  and `c_epoch_timer_loads_waiting`), so a change of seed could leave them
+  unhit and fail `make coverage`.
+- Branch coverage counts each inclusion of the shared age functions
+  (`rtl/include/nas_age_fn.vh`) on its own, and about a third of those
+  branches are not taken in every including unit.
 - The store-to-load rule for a load with no predicted store: it reads the L1
   even when an older store has its address and data, and is then executed
   again by an ordering flush. Values are correct.
 - `make model` takes 606 s on 2 cores in all. Each run stays under its five
   minutes, with the training hold of dispatch fixed at four cycles in the
   model.
-- `make pnr` does not exist yet. The synchronized reset drives about 40,000
-  flops and is left unbuffered in synthesis. Layout must build its tree and
-  check recovery.
+- The equivalence checker's control rule is off, because with it on the
+  check of the whole design ends with no answer on the reset synchronizer
+  (`tools/README.rst`, Section 7.2). A structural check of every clock,
+  clear and preset pin takes its place. The netlist test runs without
+  delays, on the synthesized netlist only.
+- The RAM macro has one Liberty file, used at both layout corners, and the
+  final extraction uses one RC model for both. There is no on-chip
+  variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
+  run.
 - Reference traces are generated outside CI, with the cross compiler and the
   PyPI `spike` package (`dv/tests/cases/README.rst`).
