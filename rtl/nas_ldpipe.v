@@ -391,14 +391,27 @@ module nas_ldpipe (
   // second candidate by address
   // A way qualifies when it is older than the load, is not the FP store and
   // writes one of the load's bytes. Way 0 is the younger, so it wins.
+  localparam SQ_SPAN = 1 << SQ_IDX_W;
+  localparam SQ_PAD  = SQ_SPAN - SQ_ENTRIES;
+
   wire [SIT_WAYS-1:0]                        c2_way_ok;
   wire [SQ_IDX_W-1:0]                        c2_hint_idx;
   reg  [SQ_ENTRIES-1:0]                      c2_hint_onehot;
+  wire [SQ_SPAN-1:0]                         c2_fp_span;
+
+  // FP padded to the index range, so a way's index never reads past it
+  generate
+    if (SQ_PAD > 0) begin : g_fp_pad
+      assign c2_fp_span = {{SQ_PAD{1'b0}}, c2_fp_q};
+    end else begin : g_fp_full
+      assign c2_fp_span = c2_fp_q;
+    end
+  endgenerate
 
   assign c2_way_ok[0] = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
-                        !c2_fp_q[c2_way_idx0] && (|(c2_way_mask0 & c2_mask_q));
+                        !c2_fp_span[c2_way_idx0] && (|(c2_way_mask0 & c2_mask_q));
   assign c2_way_ok[1] = c2_way_valid[1] && tag_older(c2_way_tag1, c2_store_tail_q) &&
-                        !c2_fp_q[c2_way_idx1] && (|(c2_way_mask1 & c2_mask_q));
+                        !c2_fp_span[c2_way_idx1] && (|(c2_way_mask1 & c2_mask_q));
 
   assign c2_hint_any = |c2_way_ok;
   assign c2_hint_idx = c2_way_ok[0] ? c2_way_idx0 : c2_way_idx1;
@@ -483,8 +496,8 @@ module nas_ldpipe (
   assign c2_none_between = (sq_fp_tag_c2 == c2_tail_last) ||
                            !tag_older(sq_fp_tag_c2, c2_search_last);
 
-  assign c2_is_way0      = c2_way_valid[0] && c2_fp_q[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
-  assign c2_is_way1      = c2_way_valid[1] && c2_fp_q[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
+  assign c2_is_way0      = c2_way_valid[0] && c2_fp_span[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
+  assign c2_is_way1      = c2_way_valid[1] && c2_fp_span[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
   assign c2_way0_between = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
                            (|(c2_way_mask0 & c2_mask_q));
   assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way0_between);

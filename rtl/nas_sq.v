@@ -731,14 +731,27 @@ module nas_sq (
   // SC and AMO never enter the table, and a trapped store has no address.
   localparam SIT_SLOTS = NAS_THREADS * SIT_BUCKETS * SIT_WAYS;
 
+  localparam SQ_SPAN   = 1 << SQ_IDX_W;
+  localparam SQ_PAD    = SQ_SPAN - SQ_ENTRIES;
+
   wire                                  sit_write;
+  wire [SQ_SPAN-1:0]                    atomic_span;
   wire [SIT_SLOTS-1:0]                  sit_way_valid;
   wire [SIT_SLOTS*SQ_IDX_W-1:0]         sit_way_idx;
   wire [SIT_SLOTS*TAG_W-1:0]            sit_way_tag;
   wire                                  sit_upd_valid;
   wire [SQ_IDX_W-1:0]                   sit_upd_idx;
 
-  assign sit_write = addr_wr_a2 & ~addr_trap_a2 & ~amo_sq_atomic[addr_wr_idx_a2];
+  // atomic flags padded to the index range, so the read never leaves the vector
+  generate
+    if (SQ_PAD > 0) begin : g_atomic_pad
+      assign atomic_span = {{SQ_PAD{1'b0}}, amo_sq_atomic};
+    end else begin : g_atomic_full
+      assign atomic_span = amo_sq_atomic;
+    end
+  endgenerate
+
+  assign sit_write = addr_wr_a2 & ~addr_trap_a2 & ~atomic_span[addr_wr_idx_a2];
 
   nas_sq_sit u_sit (
       .clk                  (clk),
