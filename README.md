@@ -120,16 +120,16 @@ requirements' figures.
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | 99.6 % of lines, 95.1 % of branches | `make coverage` |
 | Test-plan cover points | every point hit or listed as unreachable | 147 of 148 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +148.0 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
-| Cells, area, flops | none | 285,577 cells, 48,072 um2, 46,363 flops, 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +691.7, +552.2, +355.4, +1385.8, +184.0, +148.0, +394.9, +429.9, +713.1, +494.5 ps | `make synth` |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +133.2 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
+| Cells, area, flops | none | 286,951 cells, 48,152 um2, 46,363 flops, 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +467.5, +572.4, +278.7, +1361.4, +281.6, +133.2, +331.4, +319.3, +730.7, +699.0 ps | `make synth` |
 | Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
 | Formal proofs | pass | 9 of 9 | `make formal` |
 | Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
 
 Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the store queue (97,816
-cells) and the load queue (95,609 cells).
+`build/synth/summary.txt`. The largest units are the store queue (98,074
+cells) and the load queue (96,791 cells).
 
 ## Known issues
 
