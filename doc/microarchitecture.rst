@@ -229,7 +229,8 @@ At 2.5 ns and the slow corner, ``make synth`` gives the update (path group
 ``sit_update``) +319.3 ps of slack, the read from the c1 address (``sit_read``)
 +730.7 ps and the candidate choice with the exemption (``sit_choice``)
 +699.0 ps. The table and its three read multiplexers add about 30,800 cells
-and 5,800 flops to ``nas_sq`` in the same run.
+and 5,800 flops to ``nas_sq``, as measured by ``make synth`` when the table
+was added.
 
 4. Interfaces between units
 ===========================
