@@ -163,7 +163,13 @@ module tb;
     else $display("RESET X CHECK: %0d samples after reset checked", reset_x_samples);
   endfunction
 
+  // Nothing in the design reads ldp_hint_event, so synthesis removes it and
+  // the netlist run leaves out the checks that use it.
+`ifdef NAS_NETLIST
+  always_comb obs_hint_event = '0;
+`else
   always_comb obs_hint_event = dut.ldp_hint_event;
+`endif
 
   // ===========================================================================
   // Cycle loop
