@@ -123,6 +123,11 @@ requirements' figures.
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +133.2 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
 | Cells, area, flops | none | 286,951 cells, 48,152 um2, 46,363 flops, 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +467.5, +572.4, +278.7, +1361.4, +281.6, +133.2, +331.4, +319.3, +730.7, +699.0 ps | `make synth` |
+| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 332,024 of 332,024 nets routed, 0 router DRC violations; setup +184.2 ps (WC) and +976.3 ps (BC), hold +50.7 ps (WC) and +17.0 ps (BC) | `make layout` (part of `make pnr`) |
+| Reset tree built in layout | recovery and removal met at both corners | 896 buffers and inverters in 32 levels to 20,989 reset pins; recovery +835.8 and +1682.1 ps, removal +200.8 and +100.6 ps (WC and BC) | `make layout` |
+| Layout area, cells, power | none | 52,180 um2 at 54 % utilization, 326,966 cells besides fill, decap and tap cells, 2 SRAM macros; 37.6 mW (WC) and 59.2 mW (BC) at the timer's default switching activity | `make layout` |
+| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 186 s | `make equiv-routed` (part of `make pnr`) |
+| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,766 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
 | Formal proofs | pass | 9 of 9 | `make formal` |
 | Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
