@@ -118,7 +118,7 @@ requirements' figures.
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.568 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.6 % of lines, 95.1 % of branches | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.6 % of lines, 95.2 % of branches | `make coverage` |
 | Test-plan cover points | every point hit or listed as unreachable | 147 of 148 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +133.2 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
 | Cells, area, flops | none | 286,951 cells, 48,152 um2, 46,363 flops, 2 SRAM macros | `make synth` |
@@ -130,6 +130,7 @@ requirements' figures.
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,766 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
 | Formal proofs | pass | 9 of 9 | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | 1,452 s: `make test` 716 s, `make coverage` 391 s, `make formal` 184 s, `make mutants` 52 s, the rest 109 s | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
 
 Area and slack by unit are printed by `make synth` in
