@@ -394,6 +394,7 @@ module nas_ldpipe (
   localparam SQ_SPAN = 1 << SQ_IDX_W;
   localparam SQ_PAD  = SQ_SPAN - SQ_ENTRIES;
 
+  wire [SIT_WAYS-1:0]                        c2_way_live;
   wire [SIT_WAYS-1:0]                        c2_way_ok;
   wire [SQ_IDX_W-1:0]                        c2_hint_idx;
   reg  [SQ_ENTRIES-1:0]                      c2_hint_onehot;
@@ -408,10 +409,14 @@ module nas_ldpipe (
     end
   endgenerate
 
-  assign c2_way_ok[0] = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
-                        !c2_fp_span[c2_way_idx0] && (|(c2_way_mask0 & c2_mask_q));
-  assign c2_way_ok[1] = c2_way_valid[1] && tag_older(c2_way_tag1, c2_store_tail_q) &&
-                        !c2_fp_span[c2_way_idx1] && (|(c2_way_mask1 & c2_mask_q));
+  // a way older than the load that writes one of its bytes
+  assign c2_way_live[0] = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
+                          (|(c2_way_mask0 & c2_mask_q));
+  assign c2_way_live[1] = c2_way_valid[1] && tag_older(c2_way_tag1, c2_store_tail_q) &&
+                          (|(c2_way_mask1 & c2_mask_q));
+
+  assign c2_way_ok[0] = c2_way_live[0] && !c2_fp_span[c2_way_idx0];
+  assign c2_way_ok[1] = c2_way_live[1] && !c2_fp_span[c2_way_idx1];
 
   assign c2_hint_any = |c2_way_ok;
   assign c2_hint_idx = c2_way_ok[0] ? c2_way_idx0 : c2_way_idx1;
@@ -488,7 +493,6 @@ module nas_ldpipe (
   wire                                       c2_none_between;
   wire                                       c2_is_way0;
   wire                                       c2_is_way1;
-  wire                                       c2_way0_between;
   wire                                       c2_way_exempt;
 
   assign c2_tail_last    = c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1};
@@ -498,9 +502,7 @@ module nas_ldpipe (
 
   assign c2_is_way0      = c2_way_valid[0] && c2_fp_span[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
   assign c2_is_way1      = c2_way_valid[1] && c2_fp_span[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
-  assign c2_way0_between = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
-                           (|(c2_way_mask0 & c2_mask_q));
-  assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way0_between);
+  assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way_live[0]);
 
   assign c2_filter_exempt = c2_full_forward &&
                             (!sq_fp_searched_c2 || c2_none_between ||
