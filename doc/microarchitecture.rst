@@ -491,7 +491,7 @@ Signal                        Meaning
                               ``RES_WAIT_STORE`` and ``RES_WAIT_DRAIN`` (wait
                               until ``amo_sq_drain_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
-``ldp_train_*_c4``            Training from a filter wait (LQ index, thread,
+``ldp_wait_hint_*_c4``            Training from a filter wait (LQ index, thread,
                               distance) of the load that reported
                               ``RES_WAIT_DRAIN`` in the previous cycle. Low
                               when a flush kills the load in this cycle.
@@ -756,7 +756,7 @@ than the load by its store tail, writes one of its bytes and does not name
 its FP entry. The younger such way gives the distance
 (``store tail - 1 - tag``), chosen in the first c2 cycle as the walk's
 candidate is. The pipe registers the request and offers it in c4
-(``ldp_train_*_c4``) unless a flush kills the load in that cycle. The LQ
+(``ldp_wait_hint_*_c4``) unless a flush kills the load in that cycle. The LQ
 reads the load's predictor index from the entry and pushes the request
 behind the ordering-flush pushes of the same cycle, so those keep their
 room. From the queue on, the request takes the same path as one from an

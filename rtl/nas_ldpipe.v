@@ -45,6 +45,7 @@ module nas_ldpipe (
     sq_sit_idx_c2,
     sq_sit_tag_c2,
     sq_sit_mask_c2,
+    sq_sit_ptag_c2,
     sq_search_ptr,
     amo_lq_lr,
     amo_fp_atomic_c2,
@@ -81,10 +82,10 @@ module nas_ldpipe (
     wb_data,
     wb_trap,
     wb_cause,
-    ldp_train_valid_c4,
-    ldp_train_idx_c4,
-    ldp_train_thread_c4,
-    ldp_train_dist_c4,
+    ldp_wait_hint_valid_c4,
+    ldp_wait_hint_idx_c4,
+    ldp_wait_hint_thread_c4,
+    ldp_wait_hint_dist_c4,
     ldp_sq_cmp_event,
     ldp_fwd_event,
     ldp_walk_event,
@@ -154,6 +155,7 @@ module nas_ldpipe (
   input  wire [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
   input  wire [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
   input  wire [SIT_WAYS*MASK_W-1:0]          sq_sit_mask_c2;
+  input  wire [SIT_WAYS*SIT_PTAG_W-1:0]      sq_sit_ptag_c2;
 
   // LR entries and an SC or AMO read through the FP
   input  wire [LQ_ENTRIES-1:0]               amo_lq_lr;
@@ -207,10 +209,10 @@ module nas_ldpipe (
   output wire [CAUSE_W-1:0]                  wb_cause;
 
   // training from a filter wait
-  output wire                                ldp_train_valid_c4;
-  output wire [LQ_IDX_W-1:0]                 ldp_train_idx_c4;
-  output wire [TID_W-1:0]                    ldp_train_thread_c4;
-  output wire [DIST_W-1:0]                   ldp_train_dist_c4;
+  output wire                                ldp_wait_hint_valid_c4;
+  output wire [LQ_IDX_W-1:0]                 ldp_wait_hint_idx_c4;
+  output wire [TID_W-1:0]                    ldp_wait_hint_thread_c4;
+  output wire [DIST_W-1:0]                   ldp_wait_hint_dist_c4;
 
   // events
   output wire                                ldp_sq_cmp_event;
@@ -786,9 +788,9 @@ module nas_ldpipe (
   assign c4_train_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
                                    c4_train_thread_q, c4_train_rob_tag_q);
 
-  assign ldp_train_valid_c4  = c4_train_q && !c4_train_kill;
-  assign ldp_train_idx_c4    = c4_train_idx_q;
-  assign ldp_train_thread_c4 = c4_train_thread_q;
-  assign ldp_train_dist_c4   = c4_train_dist_q;
+  assign ldp_wait_hint_valid_c4  = c4_train_q && !c4_train_kill;
+  assign ldp_wait_hint_idx_c4    = c4_train_idx_q;
+  assign ldp_wait_hint_thread_c4 = c4_train_thread_q;
+  assign ldp_wait_hint_dist_c4   = c4_train_dist_q;
 
 endmodule

@@ -45,10 +45,10 @@ module nas_lq (
     ldp_res_kind_c3,
     ldp_res_mshr_c3,
     ldp_res_wait_tag_c3,
-    ldp_train_valid_c4,
-    ldp_train_idx_c4,
-    ldp_train_thread_c4,
-    ldp_train_dist_c4,
+    ldp_wait_hint_valid_c4,
+    ldp_wait_hint_idx_c4,
+    ldp_wait_hint_thread_c4,
+    ldp_wait_hint_dist_c4,
     l1fill_valid,
     l1fill_mshr,
     l1inv_valid,
@@ -164,10 +164,10 @@ module nas_lq (
   input  wire [LD_PIPES*TAG_W-1:0]           ldp_res_wait_tag_c3;
 
   // training from a filter wait
-  input  wire [LD_PIPES-1:0]                 ldp_train_valid_c4;
-  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_train_idx_c4;
-  input  wire [LD_PIPES*TID_W-1:0]           ldp_train_thread_c4;
-  input  wire [LD_PIPES*DIST_W-1:0]          ldp_train_dist_c4;
+  input  wire [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
+  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
+  input  wire [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
+  input  wire [LD_PIPES*DIST_W-1:0]          ldp_wait_hint_dist_c4;
 
   // L1 fill, invalidation and drain
   input  wire                                l1fill_valid;
@@ -540,10 +540,10 @@ module nas_lq (
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),
       .flag_tag              (flag_tag),
-      .ldp_train_valid_c4    (ldp_train_valid_c4),
-      .ldp_train_idx_c4      (ldp_train_idx_c4),
-      .ldp_train_thread_c4   (ldp_train_thread_c4),
-      .ldp_train_dist_c4     (ldp_train_dist_c4),
+      .ldp_wait_hint_valid_c4    (ldp_wait_hint_valid_c4),
+      .ldp_wait_hint_idx_c4      (ldp_wait_hint_idx_c4),
+      .ldp_wait_hint_thread_c4   (ldp_wait_hint_thread_c4),
+      .ldp_wait_hint_dist_c4     (ldp_wait_hint_dist_c4),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),

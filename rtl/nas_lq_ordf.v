@@ -22,10 +22,10 @@ module nas_lq_ordf (
     flag_store,
     flag_coh,
     flag_tag,
-    ldp_train_valid_c4,
-    ldp_train_idx_c4,
-    ldp_train_thread_c4,
-    ldp_train_dist_c4,
+    ldp_wait_hint_valid_c4,
+    ldp_wait_hint_idx_c4,
+    ldp_wait_hint_thread_c4,
+    ldp_wait_hint_dist_c4,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -81,10 +81,10 @@ module nas_lq_ordf (
   input  wire [LQ_ENTRIES*TAG_W-1:0]         flag_tag;
 
   // training from a filter wait, one per pipe
-  input  wire [LD_PIPES-1:0]                 ldp_train_valid_c4;
-  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_train_idx_c4;
-  input  wire [LD_PIPES*TID_W-1:0]           ldp_train_thread_c4;
-  input  wire [LD_PIPES*DIST_W-1:0]          ldp_train_dist_c4;
+  input  wire [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
+  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
+  input  wire [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
+  input  wire [LD_PIPES*DIST_W-1:0]          ldp_wait_hint_dist_c4;
 
   // ordering-flush requests and events
   output wire [NAS_THREADS-1:0]              ordf_valid;
@@ -351,11 +351,11 @@ module nas_lq_ordf (
     filter_slot = {(LD_PIPES * TRAIN_PTR_W) {1'b0}};
     for (filter_pipe = 0; filter_pipe < LD_PIPES; filter_pipe = filter_pipe + 1) begin
       filter_slot[filter_pipe*TRAIN_PTR_W+:TRAIN_PTR_W] = push_ptr;
-      if (ldp_train_valid_c4[filter_pipe] && (push_fill != TRAIN_FULL)) begin
+      if (ldp_wait_hint_valid_c4[filter_pipe] && (push_fill != TRAIN_FULL)) begin
         filter_take[filter_pipe] = 1'b1;
         push_fill                = push_fill + 1'b1;
         push_ptr                 = push_ptr + 1'b1;
-      end else if (ldp_train_valid_c4[filter_pipe]) begin
+      end else if (ldp_wait_hint_valid_c4[filter_pipe]) begin
         filter_drop[filter_pipe] = 1'b1;
       end
     end
@@ -365,7 +365,7 @@ module nas_lq_ordf (
   always @(*) begin
     for (filter_pipe = 0; filter_pipe < LD_PIPES; filter_pipe = filter_pipe + 1) begin
       filter_pred_idx[filter_pipe*PRED_IDX_W+:PRED_IDX_W] =
-          entry_pred_idx[ldp_train_idx_c4[filter_pipe*LQ_IDX_W+:LQ_IDX_W]*PRED_IDX_W+:PRED_IDX_W];
+          entry_pred_idx[ldp_wait_hint_idx_c4[filter_pipe*LQ_IDX_W+:LQ_IDX_W]*PRED_IDX_W+:PRED_IDX_W];
     end
   end
 
@@ -400,11 +400,11 @@ module nas_lq_ordf (
     for (wr_pipe = 0; wr_pipe < LD_PIPES; wr_pipe = wr_pipe + 1) begin
       if (filter_take[wr_pipe]) begin
         train_thread_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*TID_W+:TID_W] <=
-            ldp_train_thread_c4[wr_pipe*TID_W+:TID_W];
+            ldp_wait_hint_thread_c4[wr_pipe*TID_W+:TID_W];
         train_pred_idx_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*PRED_IDX_W+:PRED_IDX_W] <=
             filter_pred_idx[wr_pipe*PRED_IDX_W+:PRED_IDX_W];
         train_dist_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*DIST_W+:DIST_W] <=
-            ldp_train_dist_c4[wr_pipe*DIST_W+:DIST_W];
+            ldp_wait_hint_dist_c4[wr_pipe*DIST_W+:DIST_W];
       end
     end
   end
@@ -441,9 +441,9 @@ module nas_lq_ordf (
       assign queued = queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W];
       assign pushed = {{(TRAIN_CNT_W - 1) {1'b0}}, push[hold_thread]} +
                       {{(TRAIN_CNT_W - 1) {1'b0}},
-                       filter_take[0] && (ldp_train_thread_c4[0+:TID_W] == THREAD_ID)} +
+                       filter_take[0] && (ldp_wait_hint_thread_c4[0+:TID_W] == THREAD_ID)} +
                       {{(TRAIN_CNT_W - 1) {1'b0}},
-                       filter_take[1] && (ldp_train_thread_c4[TID_W+:TID_W] == THREAD_ID)};
+                       filter_take[1] && (ldp_wait_hint_thread_c4[TID_W+:TID_W] == THREAD_ID)};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -325,10 +325,10 @@ module nas_lsu (
   wire [LD_PIPES*RES_KIND_W-1:0]        ldp_res_kind_c3;
   wire [LD_PIPES*MSHR_W-1:0]            ldp_res_mshr_c3;
   wire [LD_PIPES*TAG_W-1:0]             ldp_res_wait_tag_c3;
-  wire [LD_PIPES-1:0]                   ldp_train_valid_c4;
-  wire [LD_PIPES*LQ_IDX_W-1:0]          ldp_train_idx_c4;
-  wire [LD_PIPES*TID_W-1:0]             ldp_train_thread_c4;
-  wire [LD_PIPES*DIST_W-1:0]            ldp_train_dist_c4;
+  wire [LD_PIPES-1:0]                   ldp_wait_hint_valid_c4;
+  wire [LD_PIPES*LQ_IDX_W-1:0]          ldp_wait_hint_idx_c4;
+  wire [LD_PIPES*TID_W-1:0]             ldp_wait_hint_thread_c4;
+  wire [LD_PIPES*DIST_W-1:0]            ldp_wait_hint_dist_c4;
   wire [LD_PIPES-1:0]                   ldp_sq_cmp_event;
   wire [LD_PIPES-1:0]                   ldp_fwd_event;
   wire [LD_PIPES-1:0]                   ldp_ld_req_valid;
@@ -363,6 +363,7 @@ module nas_lsu (
   wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
   wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]    sq_sit_tag_c2;
   wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]   sq_sit_mask_c2;
+  wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
   wire [NAS_THREADS*TAG_W-1:0]          sq_search_ptr;
   wire                                  sq_rsearch_valid;
   wire [TID_W-1:0]                      sq_rsearch_thread;
@@ -598,10 +599,10 @@ module nas_lsu (
       .ldp_res_kind_c3       (ldp_res_kind_c3),
       .ldp_res_mshr_c3       (ldp_res_mshr_c3),
       .ldp_res_wait_tag_c3   (ldp_res_wait_tag_c3),
-      .ldp_train_valid_c4    (ldp_train_valid_c4),
-      .ldp_train_idx_c4      (ldp_train_idx_c4),
-      .ldp_train_thread_c4   (ldp_train_thread_c4),
-      .ldp_train_dist_c4     (ldp_train_dist_c4),
+      .ldp_wait_hint_valid_c4    (ldp_wait_hint_valid_c4),
+      .ldp_wait_hint_idx_c4      (ldp_wait_hint_idx_c4),
+      .ldp_wait_hint_thread_c4   (ldp_wait_hint_thread_c4),
+      .ldp_wait_hint_dist_c4     (ldp_wait_hint_dist_c4),
       .l1fill_valid          (l1fill_valid),
       .l1fill_mshr           (l1fill_mshr),
       .l1inv_valid           (l1inv_valid),
@@ -708,6 +709,7 @@ module nas_lsu (
           .sq_sit_idx_c2         (sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]),
           .sq_sit_tag_c2         (sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]),
           .sq_sit_mask_c2        (sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]),
+          .sq_sit_ptag_c2        (sq_sit_ptag_c2[pipe*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W]),
           .sq_search_ptr         (sq_search_ptr),
           .amo_lq_lr             (amo_lq_lr),
           .amo_fp_atomic_c2      (amo_fp_atomic_c2[pipe]),
@@ -744,10 +746,10 @@ module nas_lsu (
           .wb_data               (wb_data[pipe*DATA_W+:DATA_W]),
           .wb_trap               (wb_trap[pipe]),
           .wb_cause              (wb_cause[pipe*CAUSE_W+:CAUSE_W]),
-          .ldp_train_valid_c4    (ldp_train_valid_c4[pipe]),
-          .ldp_train_idx_c4      (ldp_train_idx_c4[pipe*LQ_IDX_W+:LQ_IDX_W]),
-          .ldp_train_thread_c4   (ldp_train_thread_c4[pipe*TID_W+:TID_W]),
-          .ldp_train_dist_c4     (ldp_train_dist_c4[pipe*DIST_W+:DIST_W]),
+          .ldp_wait_hint_valid_c4    (ldp_wait_hint_valid_c4[pipe]),
+          .ldp_wait_hint_idx_c4      (ldp_wait_hint_idx_c4[pipe*LQ_IDX_W+:LQ_IDX_W]),
+          .ldp_wait_hint_thread_c4   (ldp_wait_hint_thread_c4[pipe*TID_W+:TID_W]),
+          .ldp_wait_hint_dist_c4     (ldp_wait_hint_dist_c4[pipe*DIST_W+:DIST_W]),
           .ldp_sq_cmp_event      (ldp_sq_cmp_event[pipe]),
           .ldp_fwd_event         (ldp_fwd_event[pipe]),
           .ldp_walk_event        (ldp_walk_event[pipe]),
@@ -828,6 +830,7 @@ module nas_lsu (
       .sq_sit_idx_c2         (sq_sit_idx_c2),
       .sq_sit_tag_c2         (sq_sit_tag_c2),
       .sq_sit_mask_c2        (sq_sit_mask_c2),
+      .sq_sit_ptag_c2        (sq_sit_ptag_c2),
       .sq_search_ptr         (sq_search_ptr),
       .sq_rsearch_valid      (sq_rsearch_valid),
       .sq_rsearch_thread     (sq_rsearch_thread),

@@ -71,6 +71,7 @@ module nas_sq (
     sq_sit_idx_c2,
     sq_sit_tag_c2,
     sq_sit_mask_c2,
+    sq_sit_ptag_c2,
     sq_search_ptr,
     sq_rsearch_valid,
     sq_rsearch_thread,
@@ -196,6 +197,7 @@ module nas_sq (
   output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
   output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]  sq_sit_tag_c2;
   output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0] sq_sit_mask_c2;
+  output wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
 
   // searches
   output wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
@@ -769,6 +771,7 @@ module nas_sq (
       .upd_tag_a2           (addr_tag_a2),
       .upd_bucket_a2        (addr_bucket_a2),
       .upd_mask_a2          (addr_mask_a2),
+      .upd_ptag_a2          (addr_word_a2[SIT_PTAG_LSB+:SIT_PTAG_W]),
       .free_valid           (free_store),
       .free_thread          (sq_free_thread),
       .free_idx             (sq_free_idx),
@@ -780,6 +783,7 @@ module nas_sq (
       .sq_sit_idx_c2        (sq_sit_idx_c2),
       .sq_sit_tag_c2        (sq_sit_tag_c2),
       .sq_sit_mask_c2       (sq_sit_mask_c2),
+      .sq_sit_ptag_c2       (sq_sit_ptag_c2),
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),

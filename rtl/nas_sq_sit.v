@@ -18,6 +18,7 @@ module nas_sq_sit (
     upd_tag_a2,
     upd_bucket_a2,
     upd_mask_a2,
+    upd_ptag_a2,
     free_valid,
     free_thread,
     free_idx,
@@ -29,6 +30,7 @@ module nas_sq_sit (
     sq_sit_idx_c2,
     sq_sit_tag_c2,
     sq_sit_mask_c2,
+    sq_sit_ptag_c2,
     sit_way_valid,
     sit_way_idx,
     sit_way_tag,
@@ -72,6 +74,7 @@ module nas_sq_sit (
   input  wire [TAG_W-1:0]                       upd_tag_a2;
   input  wire [FILTER_IDX_W-1:0]                upd_bucket_a2;
   input  wire [MASK_W-1:0]                      upd_mask_a2;
+  input  wire [SIT_PTAG_W-1:0]                  upd_ptag_a2;
 
   // drain ack of a plain store
   input  wire                                   free_valid;
@@ -87,6 +90,7 @@ module nas_sq_sit (
   output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0]  sq_sit_idx_c2;
   output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]     sq_sit_tag_c2;
   output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]    sq_sit_mask_c2;
+  output wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
 
   // table state for the bound checker
   output wire [SLOTS-1:0]                       sit_way_valid;
@@ -116,6 +120,7 @@ module nas_sq_sit (
   reg  [SLOTS*SQ_IDX_W-1:0]         way_idx_q;
   reg  [SLOTS*TAG_W-1:0]            way_tag_q;
   reg  [SLOTS*MASK_W-1:0]           way_mask_q;
+  reg  [SLOTS*SIT_PTAG_W-1:0]       way_ptag_q;
 
   // ===========================================================================
   // Store tail of each thread
@@ -175,6 +180,7 @@ module nas_sq_sit (
   reg  [TAG_W-1:0]                  upd_tag_q;
   reg  [SIT_IDX_W-1:0]              upd_bucket_q;
   reg  [MASK_W-1:0]                 upd_mask_q;
+  reg  [SIT_PTAG_W-1:0]             upd_ptag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +190,7 @@ module nas_sq_sit (
       upd_tag_q    <= {TAG_W{1'b0}};
       upd_bucket_q <= {SIT_IDX_W{1'b0}};
       upd_mask_q   <= {MASK_W{1'b0}};
+      upd_ptag_q   <= {SIT_PTAG_W{1'b0}};
     end else begin
       upd_valid_q <= upd_valid_a2;
       if (upd_valid_a2) begin
@@ -192,6 +199,7 @@ module nas_sq_sit (
         upd_tag_q    <= upd_tag_a2;
         upd_bucket_q <= sit_fold(upd_bucket_a2);
         upd_mask_q   <= upd_mask_a2;
+        upd_ptag_q   <= upd_ptag_a2;
       end
     end
   end
@@ -207,6 +215,7 @@ module nas_sq_sit (
   reg  [SIT_WAYS*SQ_IDX_W-1:0]      read_idx;
   reg  [SIT_WAYS*TAG_W-1:0]         read_tag;
   reg  [SIT_WAYS*MASK_W-1:0]        read_mask;
+  reg  [SIT_WAYS*SIT_PTAG_W-1:0]    read_ptag;
 
   // A way released in this cycle reads as empty.
   always @(*) begin : p_upd_read
@@ -217,6 +226,7 @@ module nas_sq_sit (
       read_idx[way*SQ_IDX_W+:SQ_IDX_W] = way_idx_q[slot*SQ_IDX_W+:SQ_IDX_W];
       read_tag[way*TAG_W+:TAG_W]       = way_tag_q[slot*TAG_W+:TAG_W];
       read_mask[way*MASK_W+:MASK_W]    = way_mask_q[slot*MASK_W+:MASK_W];
+      read_ptag[way*SIT_PTAG_W+:SIT_PTAG_W] = way_ptag_q[slot*SIT_PTAG_W+:SIT_PTAG_W];
       read_valid[way] = way_valid_q[slot] &&
           !(upd_free_here && (read_idx[way*SQ_IDX_W+:SQ_IDX_W] == free_idx)) &&
           tag_older(read_tag[way*TAG_W+:TAG_W], upd_tail);
@@ -246,6 +256,9 @@ module nas_sq_sit (
   wire [SQ_IDX_W-1:0]               b_idx   = read_idx[SQ_IDX_W+:SQ_IDX_W];
   wire [TAG_W-1:0]                  b_tag   = read_tag[TAG_W+:TAG_W];
   wire [MASK_W-1:0]                 b_mask  = read_mask[MASK_W+:MASK_W];
+  wire [SIT_PTAG_W-1:0]             a_ptag  = read_valid[0] ? read_ptag[0+:SIT_PTAG_W] :
+                                                              read_ptag[SIT_PTAG_W+:SIT_PTAG_W];
+  wire [SIT_PTAG_W-1:0]             b_ptag  = read_ptag[SIT_PTAG_W+:SIT_PTAG_W];
 
   wire                              upd_floor_valid = floor_valid_q[upd_thread_q];
   wire [TAG_W-1:0]                  upd_floor_tag   = floor_tag_q[upd_thread_q*TAG_W+:TAG_W];
@@ -302,6 +315,9 @@ module nas_sq_sit (
                                                 (new_from1 == FROM_A) ? a_tag : b_tag;
   wire [MASK_W-1:0]                 new_mask1 = (new_from1 == FROM_STORE) ? upd_mask_q :
                                                 (new_from1 == FROM_A) ? a_mask : b_mask;
+  wire [SIT_PTAG_W-1:0]             new_ptag0 = (new_from0 == FROM_STORE) ? upd_ptag_q : a_ptag;
+  wire [SIT_PTAG_W-1:0]             new_ptag1 = (new_from1 == FROM_STORE) ? upd_ptag_q :
+                                                (new_from1 == FROM_A) ? a_ptag : b_ptag;
 
   // the store that leaves the ways or never enters them
   wire                              floor_set = upd_valid_q && (evict_b || refuse);
@@ -347,6 +363,7 @@ module nas_sq_sit (
               way_idx_q[SLOT*SQ_IDX_W+:SQ_IDX_W] <= (way == 0) ? new_idx0 : new_idx1;
               way_tag_q[SLOT*TAG_W+:TAG_W]       <= (way == 0) ? new_tag0 : new_tag1;
               way_mask_q[SLOT*MASK_W+:MASK_W]    <= (way == 0) ? new_mask0 : new_mask1;
+              way_ptag_q[SLOT*SIT_PTAG_W+:SIT_PTAG_W] <= (way == 0) ? new_ptag0 : new_ptag1;
             end
           end
         end
@@ -398,6 +415,7 @@ module nas_sq_sit (
       reg  [SIT_WAYS*SQ_IDX_W-1:0]   idx_c2_q;
       reg  [SIT_WAYS*TAG_W-1:0]      tag_c2_q;
       reg  [SIT_WAYS*MASK_W-1:0]     mask_c2_q;
+      reg  [SIT_WAYS*SIT_PTAG_W-1:0] ptag_c2_q;
 
       nas_sq_hash u_hash (
           .word_addr(ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W]),
@@ -419,6 +437,7 @@ module nas_sq_sit (
           idx_c2_q  <= way_idx_q[set_c1*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W];
           tag_c2_q  <= way_tag_q[set_c1*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W];
           mask_c2_q <= way_mask_q[set_c1*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W];
+          ptag_c2_q <= way_ptag_q[set_c1*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W];
         end
       end
 
@@ -426,6 +445,7 @@ module nas_sq_sit (
       assign sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]   = idx_c2_q;
       assign sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]         = tag_c2_q;
       assign sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]      = mask_c2_q;
+      assign sq_sit_ptag_c2[pipe*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W] = ptag_c2_q;
     end
   endgenerate
 

@@ -71,9 +71,9 @@ module nas_lq_sva (
     coh_flag,
     train_push,
     train_lost,
-    ldp_train_valid_c4,
-    ldp_train_idx_c4,
-    ldp_train_thread_c4,
+    ldp_wait_hint_valid_c4,
+    ldp_wait_hint_idx_c4,
+    ldp_wait_hint_thread_c4,
     filter_push,
     filter_lost
 );
@@ -156,9 +156,9 @@ module nas_lq_sva (
   input  logic [LQ_ENTRIES-1:0]               coh_flag;
   input  logic [NAS_THREADS-1:0]              train_push;
   input  logic [NAS_THREADS-1:0]              train_lost;
-  input  logic [LD_PIPES-1:0]                 ldp_train_valid_c4;
-  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_train_idx_c4;
-  input  logic [LD_PIPES*TID_W-1:0]           ldp_train_thread_c4;
+  input  logic [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
+  input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
+  input  logic [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
   input  logic [LD_PIPES-1:0]                 filter_push;
   input  logic [LD_PIPES-1:0]                 filter_lost;
 
@@ -491,7 +491,7 @@ module nas_lq_sva (
     for (int p = 0; p < LD_PIPES; p++) begin
       if (filter_push[p]) begin
         train_fill++;
-        queued_next[ldp_train_thread_c4[p*TID_W+:TID_W]]++;
+        queued_next[ldp_wait_hint_thread_c4[p*TID_W+:TID_W]]++;
       end
     end
   end
@@ -549,16 +549,16 @@ module nas_lq_sva (
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_filter_train
     a_filter_train_after_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ldp_train_valid_c4[p] |->
+                     ldp_wait_hint_valid_c4[p] |->
                      drain_wait_q[p] &&
-                     drain_idx_q[p*LQ_IDX_W+:LQ_IDX_W] == ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W] &&
-                     lq_valid[ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]] &&
-                     lq_thread[ldp_train_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]*TID_W+:TID_W] ==
-                     ldp_train_thread_c4[p*TID_W+:TID_W]);
+                     drain_idx_q[p*LQ_IDX_W+:LQ_IDX_W] == ldp_wait_hint_idx_c4[p*LQ_IDX_W+:LQ_IDX_W] &&
+                     lq_valid[ldp_wait_hint_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]] &&
+                     lq_thread[ldp_wait_hint_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]*TID_W+:TID_W] ==
+                     ldp_wait_hint_thread_c4[p*TID_W+:TID_W]);
 
     a_filter_push_or_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ldp_train_valid_c4[p] == (filter_push[p] || filter_lost[p]) &&
+                     ldp_wait_hint_valid_c4[p] == (filter_push[p] || filter_lost[p]) &&
                      !(filter_push[p] && filter_lost[p]));
   end
 

@@ -97,6 +97,10 @@ localparam SIT_BUCKETS      = 64;
 localparam SIT_IDX_W        = 6;
 localparam SIT_WAYS         = 2;
 
+// partial word tag, word-address bits above the table bucket
+localparam SIT_PTAG_W       = 6;
+localparam SIT_PTAG_LSB     = 5;
+
 // -----------------------------------------------------------------------------
 // Atomics and fences
 // -----------------------------------------------------------------------------

@@ -94,16 +94,17 @@ module tb_nas_ldpipe;
   wire                               ldp_fwd_event;
   wire                               ldp_walk_event;
   wire                               ldp_hint_event;
-  wire                               ldp_train_valid_c4;
-  wire  [LQ_IDX_W-1:0]               ldp_train_idx_c4;
-  wire  [TID_W-1:0]                  ldp_train_thread_c4;
-  wire  [DIST_W-1:0]                 ldp_train_dist_c4;
+  wire                               ldp_wait_hint_valid_c4;
+  wire  [LQ_IDX_W-1:0]               ldp_wait_hint_idx_c4;
+  wire  [TID_W-1:0]                  ldp_wait_hint_thread_c4;
+  wire  [DIST_W-1:0]                 ldp_wait_hint_dist_c4;
 
   // The store index table names no way in this test, so every walk takes FP1.
   wire  [SIT_WAYS-1:0]               sq_sit_valid_c2 = '0;
   wire  [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2   = '0;
   wire  [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2   = '0;
   wire  [SIT_WAYS*MASK_W-1:0]        sq_sit_mask_c2  = '0;
+  wire  [SIT_WAYS*SIT_PTAG_W-1:0]    sq_sit_ptag_c2  = '0;
 
   nas_ldpipe #(
       .PIPE_ID(PIPE)
@@ -150,6 +151,7 @@ module tb_nas_ldpipe;
       .sq_sit_idx_c2         (sq_sit_idx_c2),
       .sq_sit_tag_c2         (sq_sit_tag_c2),
       .sq_sit_mask_c2        (sq_sit_mask_c2),
+      .sq_sit_ptag_c2        (sq_sit_ptag_c2),
       .sq_search_ptr         (sq_search_ptr),
       .amo_lq_lr             (amo_lq_lr),
       .amo_fp_atomic_c2      (amo_fp_atomic_c2),
@@ -186,10 +188,10 @@ module tb_nas_ldpipe;
       .wb_data               (wb_data),
       .wb_trap               (wb_trap),
       .wb_cause              (wb_cause),
-      .ldp_train_valid_c4    (ldp_train_valid_c4),
-      .ldp_train_idx_c4      (ldp_train_idx_c4),
-      .ldp_train_thread_c4   (ldp_train_thread_c4),
-      .ldp_train_dist_c4     (ldp_train_dist_c4),
+      .ldp_wait_hint_valid_c4    (ldp_wait_hint_valid_c4),
+      .ldp_wait_hint_idx_c4      (ldp_wait_hint_idx_c4),
+      .ldp_wait_hint_thread_c4   (ldp_wait_hint_thread_c4),
+      .ldp_wait_hint_dist_c4     (ldp_wait_hint_dist_c4),
       .ldp_sq_cmp_event      (ldp_sq_cmp_event),
       .ldp_fwd_event         (ldp_fwd_event),
       .ldp_walk_event        (ldp_walk_event),
@@ -698,7 +700,7 @@ module tb_nas_ldpipe;
     exp = c3r.v && !killed_ref(c3r.thr, c3r.rob);
     if (c3r.v && killed_ref(c3r.thr, c3r.rob)) cnt_kill_c3++;
     check("res valid", ldp_res_valid_c3 == (exp && !c3r.again));
-    check("no training without a table way", !ldp_train_valid_c4);
+    check("no training without a table way", !ldp_wait_hint_valid_c4);
     if (c3r.walk) check("walk record", wkr.v && wkr.idx == c3r.idx);
     partial = c3r.partial || (c3r.walk && w_partial);
     fwait   = c3r.fwait && !(c3r.walk && w_exempt);

@@ -31,6 +31,7 @@ module tb_nas_sq_sit;
   logic [TAG_W-1:0]                     upd_tag_a2;
   logic [FILTER_IDX_W-1:0]              upd_bucket_a2;
   logic [MASK_W-1:0]                    upd_mask_a2;
+  logic [SIT_PTAG_W-1:0]                upd_ptag_a2;
   logic                                 free_valid;
   logic [TID_W-1:0]                     free_thread;
   logic [SQ_IDX_W-1:0]                  free_idx;
@@ -43,6 +44,7 @@ module tb_nas_sq_sit;
   wire  [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
   wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]   sq_sit_tag_c2;
   wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0]  sq_sit_mask_c2;
+  wire  [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
   wire  [SLOTS-1:0]                     sit_way_valid;
   wire  [SLOTS*SQ_IDX_W-1:0]            sit_way_idx;
   wire  [SLOTS*TAG_W-1:0]               sit_way_tag;
@@ -65,6 +67,7 @@ module tb_nas_sq_sit;
       .upd_tag_a2           (upd_tag_a2),
       .upd_bucket_a2        (upd_bucket_a2),
       .upd_mask_a2          (upd_mask_a2),
+      .upd_ptag_a2          (upd_ptag_a2),
       .free_valid           (free_valid),
       .free_thread          (free_thread),
       .free_idx             (free_idx),
@@ -76,6 +79,7 @@ module tb_nas_sq_sit;
       .sq_sit_idx_c2        (sq_sit_idx_c2),
       .sq_sit_tag_c2        (sq_sit_tag_c2),
       .sq_sit_mask_c2       (sq_sit_mask_c2),
+      .sq_sit_ptag_c2       (sq_sit_ptag_c2),
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),
@@ -418,6 +422,7 @@ module tb_nas_sq_sit;
       upd_tag_a2    = tag_of(st.seq);
       upd_bucket_a2 = filter_hash(st.word);
       upd_mask_a2   = st.mask;
+      upd_ptag_a2   = '0;
       if (last_upd_valid && last_upd_thread == upd_thread &&
           set_of(upd_thread, last_upd_word) == set_of(upd_thread, st.word)) n_b2b++;
       n_update++;
@@ -594,6 +599,7 @@ module tb_nas_sq_sit;
     upd_tag_a2         = '0;
     upd_bucket_a2      = '0;
     upd_mask_a2        = '0;
+    upd_ptag_a2        = '0;
     free_valid         = 1'b0;
     free_thread        = '0;
     free_idx           = '0;
