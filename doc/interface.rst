@@ -147,10 +147,9 @@ after entries are taken or returned.
 thread ``t``, and for a few cycles while the predictor is trained (both
 threads). After an ordering-flush request of thread ``t``, ``disp_ready[t]``
 stays low until the training of that violation is written or dropped, so the
-re-executed load is dispatched with its new prediction. A load of thread
-``t`` that waits for older stores to drain can also train the predictor, and
-``disp_ready[t]`` is then low in the same way until that training is written
-or dropped. Dispatch must not depend on ready rising at a given time.
+re-executed load is dispatched with its new prediction. A wait hint (Section
+5.2) never lowers ``disp_ready`` and never changes ``disp_lq_room`` or
+``disp_sq_room``. Dispatch must not depend on ready rising at a given time.
 
 ``disp_resp_valid[s]`` is high in the cycle after slot ``s`` was accepted.
 For a load it carries the LQ index, for a store the SQ index. The index is
@@ -447,44 +446,98 @@ store is reported on the completion port.
 -----------
 
 The L1 request of a load is made one cycle after the load is selected for
-issue. A load that hits in the L1, or takes all its bytes from its predicted
-store, writes back three cycles after its L1 request, which is four cycles
-after its select. A load whose bytes are only partly written by the older
-store it reads waits until that store has drained and then executes again.
-A load that misses waits for its fill. A load may also find that older
-stores of its thread which have finished their ordering check, but have not
-drained, may write its word (the block keeps a hashed count of them). It then
-writes nothing back, waits until those stores have drained, and executes
-again. A load that took all its bytes from a store does not wait when no
-store after that one had finished its ordering check at the load's select,
-when that store is the last store of its thread before the load, when it is
-the only such counted store of its hash, or when it is one of the two
-youngest stores kept for the load's word and the other kept store does not
-both lie between it and the load and write one of the load's bytes. The
-forwarding rules below do not hold across such a wait.
+issue. Latency is counted from the first select of an execution. A load that
+fixes its value writes back in one of the latency classes of the following
+table.
+
+===========================================  ================================
+Load                                         Writeback after the first select
+===========================================  ================================
+Hits in the L1                               4 cycles
+Takes all its bytes from its first           4 cycles
+predicted store
+Takes all its bytes from the store           5 cycles
+compared in its second slot
+===========================================  ================================
+
+A load whose bytes are only partly written by the older store it reads waits
+until that store has drained and then executes again. A load that misses
+waits for its fill.
 
 A load may have a second predicted store, the next older one that its
 prediction names. Such a load takes two comparison slots of its pipe, so the
-pipe selects no load in the cycle after its select. The store compared in
-the second slot is chosen by address where the block can: of the stores of
-the load's thread whose address has resolved, the block keeps for each
-hashed 8-byte word (64 buckets per thread) the two youngest, and the second
-compared store is the younger of these that is older than the load, is not
-the first predicted store and writes at least one of the load's bytes.
-Where there is none, it is the second predicted store. A store whose
-address resolves after a younger, undrained store of its thread was dropped
-from the kept stores may be left out of them. A store the thread has
-drained, or one removed by a flush, is never chosen by address, and SC and
-AMO never are. When the first predicted
-store is completed and writes none of the load's bytes, the second is
-compared in the next cycle. When it writes all of them, the load forwards
-from it and writes back five cycles after its select, and when it writes
-only some, the load waits for it to drain. Otherwise the L1 value is written
-back in the usual cycle. No deeper prediction is tried. Latency is counted
-from the first select of an execution, and every load that hits writes back
-four cycles after it, and every forwarded load four or five cycles after it.
+pipe selects no load in the cycle after its select. When the first predicted
+store is completed and writes none of the load's bytes, a second store is
+compared in the next cycle. When that store writes all of the load's bytes,
+the load forwards from it, and when it writes only some, the load waits for
+it to drain. Otherwise the L1 value is written back in the usual cycle. No
+third store is compared.
 
-Each load pipe makes at most one store-queue address comparison per cycle.
+The store compared in the second slot is chosen by address where the block
+can. Each thread has a store index table of 32 buckets with four ways each.
+A way holds one store of the thread whose address has resolved and which has
+not drained, with its byte mask and a partial tag of its 8-byte word. SC,
+AMO and trapped stores are never held. For the word address ``w`` (physical
+address bits 55 to 3), the bucket and the partial tag are given in the
+following table.
+
+=============  ==============================================================
+Item           Definition
+=============  ==============================================================
+Filter bucket  ``f`` (7 bits), the XOR of ``w[6:0]``, ``w[13:7]`` and every
+               further 7-bit slice of ``w``, the last one padded with zeros
+Table bucket   ``f[4:0] ^ {3'b000, f[6:5]}`` (5 bits)
+Partial tag    ``w[10:5]`` (6 bits)
+=============  ==============================================================
+
+Stores of one word therefore share a bucket and a partial tag. A bucket holds
+the four youngest such stores. A store whose address resolves after a
+younger, undrained store of its thread was dropped from the table, and which
+would be older than every store its bucket holds, may be left out. A store
+leaves the table when its drain is acknowledged or a flush removes it.
+
+The second compared store is the youngest store of the load's bucket that is
+older than the load, is not the first predicted store, has the load's
+partial tag and writes at least one of the load's bytes. Where there is
+none, it is the second predicted store. Two words of one bucket with equal
+partial tags are not told apart, so the store chosen can be at another word.
+It is then compared like any other store, and the load reads the L1. A store
+the thread has drained, one removed by a flush, an SC and an AMO are never
+chosen by address.
+
+A load may also find that older stores of its thread which have finished
+their ordering check, but have not drained, may write its word. The block
+counts such stores per filter bucket (128 buckets per thread). The load then
+writes nothing back, waits until those stores have drained, and executes
+again. A load that took all its bytes from a store, in either comparison
+slot, does not wait in the following cases:
+
+1. No store after that store had finished its ordering check at the load's
+   select.
+2. That store is the last store of its thread before the load.
+3. That store is the only counted store of the load's filter bucket.
+4. That store is held by the load's table bucket, and no other store held by
+   the bucket that lies between it and the load has the load's partial tag
+   and writes one of the load's bytes.
+
+A load that waits for the filter leaves a wait hint when its table bucket
+holds a store that is older than the load, has the load's partial tag, writes
+one of its bytes and is neither its first nor its second predicted store. The
+hint teaches the predictor the distance to the youngest such store, so that
+later instances of the load compare that store and forward. Each thread holds
+at most one pending hint, and a newer hint of the thread replaces it. A hint
+is written into the predictor only in a cycle in which no dispatch slot reads
+the predictor, and never ahead of the training of a violation. It never
+lowers ``disp_ready`` and never changes either thread's room. A hint may be
+dropped, so a load can wait for the filter in more than one instance.
+
+Each load pipe makes at most one store-queue address comparison per cycle,
+in either slot. The table's partial-tag matches are not store-queue address
+comparisons. A load's partial tag is matched against the up to four stores
+of its table bucket, and the matches choose the second compared store, the
+stores that count for case 4 above and the hint. They never decide a
+forward, and ``ldp_sq_cmp_event``, ``CNT_SQ_CMP0`` and ``CNT_SQ_CMP1`` do
+not count them.
 
 5.3 Coherence
 -------------
@@ -497,7 +550,7 @@ line.
 
 A load fixes its value three cycles after its select, when it hits or
 forwards from its first predicted store, and four cycles after it when it
-forwards from its second predicted store.
+forwards from the store compared in its second slot.
 
 5.4 Threads
 -----------
@@ -577,10 +630,10 @@ All registers are 64 bits wide. Counters count from reset, wrap at
 ======  ====================  ======  =======================================
 Offset  Name                  Access  Meaning
 ======  ====================  ======  =======================================
-0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1), set
-                                      by every write. Bit 1 clear-now:
-                                      writing 1 clears the predictor, reads
-                                      0.
+0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1),
+                                      written by every write. Bit 1
+                                      clear-now: writing 1 clears the
+                                      predictor, reads 0.
 0x08    ``EPOCH_INTERVAL``    RW      Bits 31 to 0: cycles between
                                       predictor clears, 0 never (reset 0).
                                       Any clear restarts the interval.
@@ -720,8 +773,9 @@ Net                       Width  Meaning
 ``lsm_sel_valid_c0``      2      Bit ``p`` is high in a cycle in which a load
                                  is selected for pipe ``p``
 ``ldp_walk_event``        2      Bit ``p`` is high in a cycle in which load
-                                 pipe ``p`` compares a load's second
-                                 predicted store
+                                 pipe ``p`` compares the store of a load's
+                                 second slot (chosen by address or its
+                                 second predicted store)
 ``ldp_hint_event``        2      Bit ``p`` is high in a cycle in which load
                                  pipe ``p`` compares a load's second store
                                  chosen by address (a subset of
