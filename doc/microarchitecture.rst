@@ -36,18 +36,21 @@ Unit               Contents
                    flush and reclamation
 ``nas_pred``       Predictor table (two copies behind ``nas_pred_ram``), PC
                    and thread hash, valid flops, epoch timer, FP distance,
-                   rotation, LSM row and FP generation, training
+                   rotation, LSM row and FP generation, training, pending
+                   wait hints and their writes
 ``nas_csr``        Register port, control and epoch registers, counters
 ``nas_lsm``        64 x 48 scheduling matrix, load age matrix, ready and
                    oldest-ready select per pipe with thread round robin
 ``nas_lq``         LQ entries, issue read ports, ordering checker
                    (resolution and pre-commit searches, recheck marks),
-                   coherence search, ordering-flush requests, training
-                   requests and the dispatch hold while they train
+                   coherence search, ordering-flush requests, violation
+                   training requests and the dispatch hold while they
+                   train, wait hints passed on to the predictor
 ``nas_ldpipe``     Load AG (``nas_ldpipe_ag``), issue stages c1 to c4, L1
                    request, FP read and single compare, second compare of
                    the forwarding walk (the store index table's candidate
-                   or FP1), merge, alignment, writeback (two instances,
+                   or FP1), filter wait and its exemptions, wait hints,
+                   merge, alignment, writeback (two instances,
                    ``PIPE_ID`` 0 and 1)
 ``nas_sq``         SQ entries, store-address pipe, store data, FP read ports,
                    completion, pre-commit search order, commit marking,
@@ -156,81 +159,108 @@ well.
 3.6 Store index table
 ---------------------
 
-``nas_sq_sit`` keeps, for each thread, 64 buckets indexed by the filter hash
-of the 8-byte word address folded to six bits (bit 6 is XORed into bit 0),
-so that the stores of one word share a filter bucket and a table bucket. A
-bucket has two ways. The fields of a way are given in the following table.
-Way 0 holds the younger store whenever both ways are valid. The ways take
-5,632 flops, and each thread adds a 7-bit store tail and an 8-bit floor.
+``nas_sq_sit`` keeps, for each thread, 32 buckets (``SIT_BUCKETS``) of four
+ways (``SIT_WAYS``). The bucket is the filter hash of the 8-byte word address
+folded to five bits (``SIT_IDX_W``), filter bit ``i`` XORed into table bit
+``i mod 5``, so the stores of one word share a filter bucket and a table
+bucket. Each way names one resolved, undrained plain store of the thread,
+that is, a store that neither traps nor is an SC or AMO. The fields of a way
+are given in the following table.
 
-==========  =====  ===========================================================
-Field       Bits   Meaning
-==========  =====  ===========================================================
-valid       1      The way names a resolved, undrained store of the thread
-index       6      SQ index of the store
-tag         7      SQ tag of the store, with its wrap bit
-mask        8      Byte mask of the store within its word
-==========  =====  ===========================================================
+===========  =====  ==========================================================
+Field        Bits   Meaning
+===========  =====  ==========================================================
+valid        1      The way names a store
+index        6      SQ index of the store
+tag          7      SQ tag of the store, with its wrap bit
+mask         8      Byte mask of the store within its word
+partial tag  6      Word-address bits 10 to 5 of the store (``SIT_PTAG_LSB``,
+                    ``SIT_PTAG_W``)
+===========  =====  ==========================================================
 
-The table is written from the a2 address write of a store that neither
-traps nor is an SC or AMO. The write is registered, and in the next cycle
-the update reads the two ways of its bucket, counts a way released in the
-same cycle as empty, orders the store against the ways by tag and writes the
-bucket back. A store is therefore in the table two cycles after its address
-write, and its pre-commit search counts it in the filter three cycles after
-the write at the earliest. The update reads and writes its own bucket in
-one cycle, so two address writes to one bucket in consecutive cycles need no
-bypass. The outcomes of an update are given in the following table, with A
-the younger valid way and B the other.
+Stores of one word have the same bucket and the same partial tag, so two ways
+of a bucket with different partial tags name stores of different words. The
+valid ways of a bucket are in age order by their stored tags: of two valid
+ways, the one with the lower number holds the younger store, so the youngest
+valid way has the lowest number. Valid ways need not be packed, because a
+drain or a flush can clear a way below a valid one. The 256 ways of the two
+threads take 7,168 flops, and each thread adds a copy of its store tail and
+a floor.
 
-====================================  ========================================
-Bucket before the update              Outcome
-====================================  ========================================
-No valid way                          The store enters way 0 if it is younger
-                                      than the floor, else it is refused
-Store younger than A                  Store and A are kept, B is evicted
-A only, store older than A            The store enters way 1 if it is younger
-                                      than the floor, else it is refused
-A and B, store between them           A and the store are kept, B is evicted
-A and B, store older than both        The store is refused
-====================================  ========================================
+The table is written from the a2 address write of a plain store. The write
+is registered, and in the next cycle the update reads the four ways of its
+own bucket, counts a way released in the same cycle as empty, orders the
+store against the valid ways by tag and writes the bucket back packed. It
+reads no SQ entry. A store is therefore in the table two cycles after its
+address write, and its pre-commit search counts it in the filter three
+cycles after the write at the earliest. The update reads and writes its
+bucket in one cycle, so two address writes to one bucket in consecutive
+cycles need no bypass. The outcomes of an update are given in the following
+table.
 
-A way is released when the drain acks its store (the ack carries the
-store's filter bucket and SQ index), and in the cycle after a flush rolls
-the thread's store tail back over the way's tag. The table keeps its own
-copy of each thread's store tail from the allocation tags and the count of
-entries a flush removes, as ``nas_alloc`` does.
+=========================================  ===================================
+Bucket before the update                   Outcome
+=========================================  ===================================
+The store is younger than at least one     The store enters at its age
+valid way                                  position. When all four ways were
+                                           valid, the oldest is evicted.
+The store is older than every valid way,   The store enters as the oldest way
+and a way is free                          when it is younger than the floor,
+                                           and is refused otherwise
+All four ways are valid and the store is   The store is refused
+older than each of them
+=========================================  ===================================
 
-The floor of a thread is the tag of the youngest store the table has evicted
-or refused, and it is dropped once the drain passes it. Without it, a flush
-that empties a way would let an older store enter beside a younger store
-that was evicted before, and a load forwarding from the older one could skip
-a filter wait it needs. With the floor, every resolved, undrained store of a
-bucket outside its ways is older than both ways, which the bound checker
-asserts in every test. The floor is per thread, so a store that resolves
-after a younger store of another bucket was evicted can be refused although
-it is among the two youngest of its own bucket. The table then misses that
-store as a candidate, which costs only the forward.
+A way is released when the drain acks its store (the ack carries the store's
+filter bucket and SQ index), and in the cycle after a flush rolls the
+thread's store tail back over the way's tag. A valid way always names an
+undrained store, whose tag lies between the thread's drain point and its
+store tail, so the compare with the rolled-back tail is exact. The table
+never judges a way empty because the drain point has passed its tag. Tags of
+7 bits repeat after 128 stores, so a drained way that was never rewritten
+would look live again and match a new store at the same SQ index and tag.
+The table keeps its own copy of each thread's store tail from the allocation
+tags and the count of entries a flush removes, as ``nas_alloc`` does.
 
-Each load pipe reads the ways of its bucket in c1 with the filter read
-(``ldp_filt_*_c1``) and registers them. The registers hold while the pipe
-reads nothing, so a walking load keeps its ways for the second compare. In
-the first c2 cycle of a walk, a way qualifies when it is valid, older than
-the load by its store tail, does not name the FP entry and its mask shares a
-byte with the load's. The younger qualifying way is the candidate, and its
-one-hot index and stored tag are registered. The second compare applies every
-check of the FP compare and also requires the entry to hold the stored tag,
-so a way whose entry was drained, flushed or reused costs only the forward.
-The mask overlap is byte-lane logic on the table's copy and makes no SQ
-address comparison. ``ldp_hint_event`` is high in the cycle of a compare of
-a candidate from the table.
+The floor of a thread is the tag of the youngest store that the table has
+evicted or refused, and it is dropped once the drain passes it, which is
+checked in every cycle. The floor applies only to a store that would become
+the oldest valid way of its bucket. Without it, a flush or a drain that
+empties ways would let an older store enter below a younger store of the
+bucket that was evicted before, and a load forwarding from the older one
+could skip a filter wait it needs. A store younger than some valid way needs
+no such check, because every store outside the ways is older than that way
+and so older than the store. With these rules every resolved, undrained plain store of
+a bucket outside its ways is older than every valid way of the bucket, which
+the bound checker asserts in every test. The floor is per thread, so a store
+that resolves after a younger store of another bucket was evicted can be
+refused although it is among the four youngest of its own bucket. The table
+then misses that store, which costs a forward or an exemption and never a
+value.
 
-At 2.5 ns and the slow corner, ``make synth`` gives the update (path group
-``sit_update``) +319.3 ps of slack, the read from the c1 address (``sit_read``)
-+730.7 ps and the candidate choice with the exemption (``sit_choice``)
-+699.0 ps. The table and its three read multiplexers add about 30,800 cells
-and 5,800 flops to ``nas_sq``, as measured by ``make synth`` when the table
-was added.
+Each load pipe reads the four ways of its bucket in c1 with the filter read
+(``ldp_filt_*_c1``) and registers them (``sq_sit_*_c2``). The registers hold
+while the pipe reads nothing, so a walking load keeps its ways for the
+second compare. In c2 each way is judged against the load: valid, older than
+the load by its store tail, the load's partial tag, a mask that shares a
+byte with the load's, and whether it names the FP or FP1 entry. These are at
+most four 6-bit tag matches and byte-lane ANDs on the table's own copy, and
+none of them is an SQ address comparison. In the first c2 cycle of a walk
+the candidate is the youngest way that is valid, older than the load, not
+the FP store, has the load's partial tag and shares a byte with the load.
+Its one-hot index and stored tag are registered, and with no such way the
+second compare takes FP1. The second compare applies every check of the FP
+compare (thread, age, completed, never an SC or AMO) and also requires the
+entry to hold the stored tag, so a way whose entry was drained, flushed or
+reused costs only the forward. The partial tags and masks only choose a
+candidate and rule ways of other words or other bytes out. A forward is
+decided by the one SQ address comparison alone. ``ldp_hint_event`` is high
+in the cycle of a compare of a candidate from the table.
+
+The update (path group ``sit_update``), the read from the c1 address
+(``sit_read``) and the candidate choice with the exemption (``sit_choice``)
+are named paths of ``make synth``, which prints their slack. The table's
+cells and flops are counted with ``nas_sq`` in its figures by unit.
 
 4. Interfaces between units
 ===========================
@@ -272,6 +302,7 @@ stores that dispatch presents, and ready does not depend on queue space. The
 top drives the allocator's ``pred_train_pending`` from ``lq_train_hold``,
 which adds the training requests still queued in the LQ to the predictor's
 own.
+
 An LR takes an LQ entry and counts as a load, an SC or AMO takes an SQ
 entry and counts as a store, and they commit as such. A FENCE takes no
 entry.
@@ -281,6 +312,23 @@ oldest uncommitted load if its ROB tag is ``r``, or marks the oldest
 uncommitted store if its ROB tag is ``r``, and otherwise does nothing (a
 fence or an op without an entry). Two slots of one thread commit in slot
 order.
+
+The allocator is built from the modules in the following table.
+
+====================  =========================================================
+Module                Contents
+====================  =========================================================
+``nas_alloc``         Dispatch acceptance and response, ready flops, hold
+                      acknowledge, registered flush
+``nas_alloc_free``    LQ and SQ free lists, entry picks, kill counts
+``nas_alloc_pick``    Lowest and highest set bit of a free vector
+``nas_alloc_tags``    Per-thread tags, counts, rings from tag to entry and
+                      commit heads
+``nas_alloc_commit``  Commit slots matched against the queue heads
+``nas_alloc_room``    Dispatch room of one queue for both threads (Section 5.1)
+``nas_alloc_count``   Adder-tree population count of a kill vector, also used
+                      by ``nas_amo_hold`` and ``nas_sq_sit``
+====================  =========================================================
 
 4.2 nas_pred
 ------------
@@ -298,8 +346,10 @@ Signal                        Meaning
                               or one bit.
 ``pred_walk_d2[s]``           ``pred_fp1_d2[s]`` has a bit
 ``pred_hold_req``             Asks ``nas_alloc`` to hold dispatch so that the
-                              table can be trained. The table is accessed for
-                              training only in cycles with ``alloc_hold_ack``.
+                              table can be trained after a violation. The
+                              table is accessed for such training only in
+                              cycles with ``alloc_hold_ack``. A wait hint
+                              never raises it.
 ``pred_train_ready``          A training request is taken this cycle
 ``pred_train_pending[t]``     A training request of thread ``t`` is on the
                               request port or with the trainer
@@ -451,13 +501,33 @@ Signal                        Meaning
                               ``lq_psearch_done_thread`` has reported, recheck
                               marks included: any violation it found is
                               already on ``ordf_valid``
-``lq_train_*``                Training request (thread, predictor index,
-                              distance), the head of a four-entry queue, held
-                              until ``pred_train_ready``. Requests come from
-                              ordering flushes and from filter waits.
+``lq_train_*``                Training request of a violation (thread,
+                              predictor index, distance), the head of a
+                              four-entry queue, held until
+                              ``pred_train_ready``
 ``lq_train_hold[t]``          ``pred_train_pending[t]`` is high, or a training
                               request of thread ``t`` waits in the queue
+``lq_wait_hint_*``            Wait hint (thread, predictor index, distance)
+                              passed on from ``ldp_wait_hint_*_c4``, with the
+                              predictor index read from the load's entry. It
+                              never enters the training queue and never
+                              counts in ``lq_train_hold``.
 ============================  ===============================================
+
+The load queue is built from the modules in the following table.
+
+====================  =========================================================
+Module                Contents
+====================  =========================================================
+``nas_lq``            Entry vectors, issue read ports, exports to the other
+                      units
+``nas_lq_entry``      Entry state, waits and wake-ups
+``nas_lq_search``     Resolution and pre-commit searches, recheck marks and
+                      flags, search reports
+``nas_lq_coh``        Coherence search for invalidations and drains
+``nas_lq_ordf``       Oldest-flag pick, ordering-flush requests, training
+                      queue and dispatch hold, wait hints
+====================  =========================================================
 
 4.5 nas_ldpipe
 --------------
@@ -491,10 +561,10 @@ Signal                        Meaning
                               ``RES_WAIT_STORE`` and ``RES_WAIT_DRAIN`` (wait
                               until ``amo_sq_drain_tag`` of the thread is not
                               older than ``ldp_res_wait_tag_c3``)
-``ldp_wait_hint_*_c4``            Training from a filter wait (LQ index, thread,
-                              distance) of the load that reported
-                              ``RES_WAIT_DRAIN`` in the previous cycle. Low
-                              when a flush kills the load in this cycle.
+``ldp_wait_hint_*_c4``        Wait hint (LQ index, thread, distance) of the
+                              load that reported ``RES_WAIT_DRAIN`` in the
+                              previous cycle (Section 6). Low when a flush
+                              kills the load in this cycle.
 ``ldp_sq_cmp_event``          One SQ address comparison made this cycle
 ``ldp_fwd_event``             One load forwarded this cycle (the cycle of its
                               outcome)
@@ -529,9 +599,10 @@ Signal                        Meaning
                               decoder: valid, thread, tag, word address, byte
                               mask, byte-lane data, completed, searched
 ``sq_filt_cnt_c2[p]``         Filter count of the bucket read in c1
-``sq_sit_*_c2[p]``            Valid, SQ index, tag and byte mask of the two
-                              ways of the store index table's bucket read in
-                              c1, held while the pipe reads nothing
+``sq_sit_*_c2[p]``            Valid, SQ index, tag, byte mask and partial
+                              tag of the four ways of the store index
+                              table's bucket read in c1, held while the pipe
+                              reads nothing
 ``sq_search_ptr[t]``          Tag of the next store of thread ``t`` to be
                               pre-commit searched
 ``sq_rsearch_*``              Resolution search (thread, tag, word address,
@@ -576,7 +647,8 @@ in order. An entry that is atomic and not performed is not drained. Only
 the ack of a drain request takes a store's count out of the filter.
 
 The store-address pipe registers the operands in the cycle they arrive (a0),
-adds base and immediate and checks the range in a1, and in a2 checks
+adds base and immediate (``nas_ag_add``, as the load AG does) and checks the
+range in a1, and in a2 checks
 alignment, writes the entry and registers the resolution search, which is
 seen in a3. Store data is written at the end of the cycle after it arrives.
 Both ports check the entry against the transfer's thread and ROB tag on
@@ -702,7 +774,8 @@ Flush of ``t`` on the port     In the next cycle (through the flop)
 ``nas_amo`` and gate the outputs behind the ready and room flops.
 The allocator's ``pred_train_pending`` input is driven at the top by
 ``lq_train_hold``, the predictor's pending training of the thread together
-with the requests still queued in the LQ.
+with the requests still queued in the LQ. A pending wait hint is in neither,
+so it never lowers ready or room.
 
 5.3 Flush reclamation
 ---------------------
@@ -748,35 +821,6 @@ none. While a request of a thread waits in the queue or is with the
 predictor, ``lq_train_hold`` keeps the thread's dispatch ready low, so the
 re-executed load sees its own training. A push into a full queue is dropped.
 
-A load whose store finished both searches before the load issued is flagged
-by no search, so without another training it would wait for the filter in
-every instance. A load that reports ``RES_WAIT_DRAIN`` therefore also trains
-the predictor when its table bucket, read in c1, holds a way that is older
-than the load by its store tail, writes one of its bytes and does not name
-its FP entry. The younger such way gives the distance
-(``store tail - 1 - tag``), chosen in the first c2 cycle as the walk's
-candidate is. The pipe registers the request and offers it in c4
-(``ldp_wait_hint_*_c4``) unless a flush kills the load in that cycle. The LQ
-reads the load's predictor index from the entry and pushes the request
-behind the ordering-flush pushes of the same cycle, so those keep their
-room. From the queue on, the request takes the same path as one from an
-ordering flush, with the same dispatch hold and the same drops, and the
-predictor never overwrites an entry of the other thread for it. This
-training makes no SQ address comparison. It is counted in ``CNT_TRAIN`` with
-the others, because the register map has no free counter.
-
-The training cannot reach a store that has left its bucket. A word written
-by three or more stores keeps only the two youngest, so a load of bytes that
-only an evicted store wrote finds no qualifying way and keeps waiting for
-the filter. The load at PC ``0x800000d4`` of ``replay_spill_fill`` is such a
-load, because its word is also written by the two younger stores at
-``0x800000ac`` and ``0x800000b0``.
-
-The table holds no address, so a way of another word that shares the load's
-bucket can train a distance to an unrelated store. The next instance then
-compares that store and finds another word, so the cost is the dispatch
-hold of each such training and never a wrong forward.
-
 Loads that issue after a store's pre-commit search and before its drain are
 covered by the searched-store filter of the thread, a counter per bucket of
 a hash of the 8-byte word address. A store is counted from its pre-commit
@@ -798,22 +842,78 @@ that store's tag and searched state.
 
 A load that forwarded in full is also exempt when its store is a way of the
 bucket it read in c1, matched by the one-hot of the compare and the way's
-stored tag, and the other way does not lie between that store and the load.
-Way 1 is the older, so only way 0 can lie between, and only when it is older
-than the load and its mask shares a byte with the load's. A way 0 that
-writes none of the load's bytes cannot change its value, which lets a load
-of one field forward from way 1 while a younger store to another field of
-the word is counted. Every resolved, undrained store of the bucket outside its ways
-is older than both ways (Section 3.6), and every store counted in the filter
-was written into the table before it was counted, so no counted store of the
-word lies between the forwarding store and the load. The second compare of a
-walk uses the ways and the filter count read at the FP compare.
+stored tag, and no other valid way that lies between that store and the load
+has the load's partial tag and writes one of the load's bytes. A way lies
+between when it is younger than the forwarding store and older than the load
+by its store tail. A way of another partial tag is at another word, and a
+way that writes none of the load's bytes cannot change its value, so a load
+of one field can forward from an older way while younger stores to other
+fields of the word are counted. The exemption is safe for the following
+reasons:
+
+1. Stores of one word share a table bucket and a partial tag.
+2. Every resolved, undrained plain store of the bucket outside its ways is
+   older than every valid way (Section 3.6).
+3. Every store counted in the filter was written into the table before it
+   was counted, and drains are in order.
+
+Every plain store of the load's word between the forwarding store and the
+load is therefore a way and is judged by its bytes. SC and AMO are never
+ways, so the rule does not see them. An AMO, and an SC with ``aq``, hold
+every younger load of the thread until they have written the L1 (Section
+9.1), so neither is counted in the filter between the forwarding store and a
+load that issues. An SC without ``aq`` holds no load. It is counted from its
+pre-commit search, which needs only its address and data and can come
+before the forwarding store has drained, although the SC itself executes
+only after that. The bound checker asserts for every exempt load that no
+undrained SC or AMO of its thread lies between its forwarding store and
+itself. The second compare of a walk uses the ways and the filter count read
+at the FP compare.
 
 Each thread has 128 buckets. With 32 buckets and a window of 12 searched
 stores, a load stream with one store in five (``fairness_store_miss`` of
 ``make test``) committed 0.605 loads per cycle, because most loads met a count
 left by an unrelated store and waited for the drain. 128 buckets gave 1.133
 and 256 gave 1.303 in the same run. 128 was kept for area.
+
+A load whose store finished both searches before the load issued is flagged
+by no search, so without another training it would wait for the filter in
+every instance. A load that reports ``RES_WAIT_DRAIN`` therefore raises a
+wait hint when its bucket, read in c1, holds a valid way that is older than
+the load by its store tail, has the load's partial tag and writes one of its
+bytes. The youngest such way gives the distance (``store tail - 1 - tag``).
+No hint is raised when that way is the load's FP or FP1 store, because its
+bit is already set in the load's vector. A way of another partial tag never
+raises one. The pipe registers the hint and offers it in c4
+(``ldp_wait_hint_*_c4``) unless a flush kills the load in that cycle. The
+hint makes no SQ address comparison.
+
+A wait hint is not a violation. It never enters the LQ's training queue,
+never raises ``pred_hold_req`` and never changes either thread's ready or
+room. The LQ reads the load's predictor index from the entry and passes the
+hint on (``lq_wait_hint_*``). The predictor keeps at most one pending hint
+per thread, and a newer hint of the thread replaces it. A pending hint is
+written only in a cycle in which no dispatch slot reads the predictor, and
+only while no violation training is active or waiting, so it never goes
+ahead of a violation's training and takes no dispatch cycle from either
+thread. The write sets the hint's bit in the entry as a training does
+(Section 8), and never overwrites an entry of the other thread. The
+``hint_fairness`` test of ``make test`` measures the committed-load rate of
+one thread beside a stream of the other thread's hints against its solo
+rate.
+
+Four ways hold a frame word written by four stores of one pass (a word, a
+half and two bytes) and read back one by one. With two ways the oldest of
+these stores left the bucket, so a load of its bytes found no way, was not
+exempt, raised no training and waited for the filter in every instance (the
+load at PC ``0x800000d4`` of ``replay_spill_fill``). A word written by five
+or more stores of one pass still loses its oldest.
+
+Two words of one bucket with the same partial tag are taken as one word. A
+way of such a word can be chosen as the candidate or raise a hint towards an
+unrelated store, and the next compare then finds another word, so the cost
+is a lost forward or a useless hint and never a wrong value. Such a way can
+also deny the exemption, which costs a filter wait.
 
 6.1 Search timing
 -----------------
