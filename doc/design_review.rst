@@ -9,10 +9,11 @@ The architecture plan was reviewed before design work by reviewers who took
 no part in it and who had only the requirements and the plan. They worked
 concrete cases through the plan, recomputed its budgets and reported faults
 they could show with a failing case. A second review of the plan added the
-atomics and reservation cases of Section 3, and the reviews of two later
-changes to the plan the cases of Sections 4 and 5. Each fix is in the plan
-and in the design, and each row names the test or run that covers it. A row
-whose test does not exist yet says so.
+atomics and reservation cases of Section 3, and the reviews of three later
+changes to the plan the cases of Sections 4 to 6. Section 6 also lists the
+faults of test runs that led to its change. Each fix is in the plan and in
+the design, and each row names the test or run that covers it. A row whose
+test does not exist yet, or whose fix is open, says so.
 
 2. First review
 ===============
@@ -200,4 +201,89 @@ H5    An update that reads the SQ entries to age  Timing        The address writ
                                                                 bucket back, so no bypass is needed.
                                                                 The store is in the table before the
                                                                 filter counts it.
+====  ==========================================  ============  ====================================  ==========================================
+
+6. Third change review
+======================
+
+The plan was changed a third time. The store index table keeps four ways per
+bucket, each with a partial word tag, the filter exemption is judged by the
+tag and bytes of every way between the forwarding store and the load, and
+training from a filter wait became a hint that never holds dispatch. Test
+runs showed the faults of the following table, which led to the change.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+F1    A frame word is written by four stores of   Target miss   Four ways per bucket in age order,    ``frame_word_four_stores`` (every warm
+      one pass (a word, a half and two bytes)     (97 %)        each with the store's byte mask and   load of the four fields forwards, with no
+      and read back one by one. A bucket of two                 a partial word tag.                   drain wait and no ordering flush) and
+      ways keeps only the two youngest, so a                                                          ``replay_spill_fill``.
+      load of bytes that only an older store
+      wrote finds its store in no way. The load
+      is not exempt, trains nothing and waits
+      for the filter in every instance (the load
+      at ``0x800000d4`` of
+      ``replay_spill_fill``).
+F2    Training from a filter wait takes a way of  Throughput    Only a way with the load's partial    ``fairness_store_miss`` (the stream's solo
+      any word in the load's bucket, so it                      tag raises a training, and the        rate), ``hint_fairness`` and
+      trains distances to unrelated stores, and                 training became a wait hint that      ``train_from_filter_wait``.
+      each training holds dispatch. The stream                  never holds dispatch (T4).
+      of ``fairness_store_miss`` fell from 1.132
+      to 0.976 committed loads per cycle alone
+      (``make test``).
+====  ==========================================  ============  ====================================  ==========================================
+
+The change was reviewed in the same way by a reviewer who had no part in it.
+The following table holds the findings.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          The plan holds the case excluded,     ``exempt_sc_between`` (L issued in each
+      ``ld`` of x. If the SC were resolved,       corruption    because an SC or AMO executes only    cycle around the SC, the reservation held
+      searched and undrained while L forwards                   after the older stores of its thread  and lost) and the bound checker's
+      from F, L would be exempt (F a way with no                have drained. An AMO and an SC with   assertion that no exempt load has an
+      way between) and would commit F's value                   ``aq`` also hold every younger load   undrained SC or AMO of its thread between
+      although the SC succeeds.                                 until their write, which excludes it  its forwarding store and itself.
+                                                                for them. An SC without ``aq`` holds
+                                                                no load and is searched and counted
+                                                                in the filter before it executes, so
+                                                                for such an SC the fix is open.
+T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The floor case of ``tb_nas_sq_sit`` (a
+      eviction in another bucket raises the       corruption    that would become the oldest valid    floor raised in another bucket and a late
+      thread's floor above S2, a store to A                     way of its bucket. A store younger    store between two ways) and the table
+      younger than S1 that resolves late. A                     than some valid way enters in age     invariant ``a_outside_older`` in every
+      floor applied to every store refuses S2,                  order.                                test.
+      which is then outside the ways and younger
+      than S1, and a load that forwards from S1
+      is wrongly exempt.
+T3    A way is judged empty by the distance of    Data          A way is cleared by its store's       ``tb_nas_sq_sit``: a way drained, then
+      its tag from the drain point. Tags of 7     corruption    drain ack, found by SQ index in the   more than 128 stores of the thread to
+      bits repeat after 128 stores, so a drained                bucket of the store's address, and    other buckets before the same SQ entry and
+      way that was never rewritten looks live                   by a flush that removes its store.    tag return.
+      again and matches a new store at the same                 Emptiness is never inferred from tag
+      SQ index and tag.                                         distance. The floor is dropped once
+                                                                the drain passes it, which is
+                                                                checked in every cycle.
+T4    Thread A's load waits for the filter in     Fairness      Training from a filter wait is a      ``hint_fairness`` (B's committed-load rate
+      every instance behind a store of another    (85 %) and    hint. It is not raised when the way   with A running, against its solo rate) and
+      word with the same bucket and partial tag.  starvation    is the load's FP or FP1 store, one    ``fairness_store_miss``.
+      Each training from the wait held dispatch                 is pending per thread, and it is
+      of both threads and queued ahead of thread                written only in a cycle in which no
+      B's violation training, taking B's                        dispatch slot reads the predictor
+      dispatch cycles.                                          and never ahead of a violation's
+                                                                training. It never holds dispatch or
+                                                                changes room.
+T5    The partial-tag matches of the load pipe    Requirement   None in the design. The table is a    The comparison-count checks of
+      could be taken for load-to-store address    (one          set-associative cache of store        ``make test`` (``ldp_sq_cmp_event`` and
+      comparisons beyond the one allowed per      comparison)   indices outside the SQ. Its tag       ``CNT_SQ_CMP0`` and ``CNT_SQ_CMP1`` in
+      pipe per cycle.                                           matches choose a candidate or rule a  every test) and the README's comparison
+                                                                way out and never decide a forward,   row.
+                                                                and the one SQ address comparison
+                                                                per pipe per cycle stands. The
+                                                                specification and the README give
+                                                                the tag matches per load (up to
+                                                                four) apart from the SQ comparison
+                                                                count.
 ====  ==========================================  ============  ====================================  ==========================================
