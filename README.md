@@ -48,14 +48,15 @@ Verilog-2005 for ASAP7 at 400 MHz.
 - Predictor of 1,024 entries per copy on two SRAM macros, indexed by a hash of
   PC and thread and tagged with the thread, trained on each ordering
   violation (dispatch of the thread held until the training is written),
-  cleared by an epoch bump at a programmable interval or on request.
+  taught by wait hints from filter waits without holding dispatch, cleared by
+  an epoch bump at a programmable interval or on request.
 - 64 x 48 load scheduling matrix, oldest-ready select per pipe with thread
   round robin, issue of a thread's oldest ready load within four cycles.
 - One store-queue entry read and one address comparison per load pipe per
   cycle, through the one-hot forwarding prediction, and a second store
   compared in the following cycle (forwarding walk): the store that a
-  per-thread store index table (64 buckets of two ways, by word address)
-  names, or else the second predicted store.
+  per-thread store index table (32 buckets of four ways, by word address and
+  a partial word tag) names, or else the second predicted store.
 - Resolution and pre-commit searches of the load queue with recheck marks,
   a 12-store pre-commit search window per thread, searched-store filter of
   128 buckets per thread, coherence search for invalidations and for the
@@ -68,6 +69,65 @@ Verilog-2005 for ASAP7 at 400 MHz.
 - Flush by ROB tag with reclamation in the next cycle, and operands of flushed
   ops dropped.
 - Register port with predictor control, epoch interval and event counters.
+
+## Release 1.0
+
+Release 1.0 of the block contains the features of the requirements listed
+below, one line each.
+
+- Dispatch of up to two memory ops per cycle, with per-thread ready and room
+  and the allocated LQ or SQ index returned in the next cycle.
+- A 64-entry LQ and a 48-entry SQ shared by two threads, with 16 LQ and 12
+  SQ entries guaranteed to each thread.
+- Load operands, store operands and store data accepted out of order, with
+  transfers of flushed ops dropped.
+- Two load pipes and one store-address pipe, with misaligned and
+  out-of-range traps.
+- Store-to-load forwarding steered by the store-vector predictor, with at
+  most one SQ address comparison per load pipe per cycle and no SQ address
+  CAM.
+- A second compared store chosen by the per-thread store index table (32
+  buckets of four ways with a partial word tag), or else the second
+  predicted store.
+- Ordering checks by resolution and pre-commit searches of the LQ and the
+  searched-store filter, with ordering-flush requests per thread.
+- Predictor training on each violation, wait hints from filter waits that
+  never hold dispatch, and predictor clears by epoch and on request.
+- Coherence search for L1 invalidations and for the other thread's drains.
+- In-order, pipelined drain of committed stores per thread, with the threads
+  taking turns and a rewind after a miss or retry.
+- LR and SC with a reservation per thread, the nine AMO operations in word
+  and doubleword, and FENCE with predecessor and successor sets.
+- Flush by ROB tag, with the flushed entries reclaimed.
+- Register port with predictor control, epoch interval and event counters.
+
+The figures of the release revision are given in the following table, each
+with the make target that measures it.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Load-to-use on an L1 hit, select to writeback | 4 cycles | TBD | `make test` |
+| Load-to-use of a forwarded load | at most 6 cycles | TBD | `make test` |
+| SQ address comparisons per load pipe per cycle (the store index table's partial-tag matches, up to four per load, are stated apart and not counted) | at most 1 | TBD | `make test` |
+| Warm same-thread forwarding without an ordering flush, `spill_fill`, `rmw_loop`, `list_walk`, `late_data`, `partial_overlap` and `store_distance`, simulator and Verilator | at least 97 % each | TBD | `make test` (`replay_*`) |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | TBD | `make test` (`fairness_store_miss`) |
+| Committed-load rate of one thread beside the other thread's wait hints | at least 85 % of solo | TBD | `make test` (`hint_fairness`) |
+| Completed and committed stores per cycle, one store a cycle | at least 0.9 | TBD | `make test` (`store_stream`) |
+| Oldest load of a thread selected once ready | within 4 cycles | TBD | `make test`, `make formal` |
+| RTL line and branch coverage | at least 90 % each | TBD | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | TBD | `make coverage` |
+| Worst setup slack, slow corner, 2.5 ns, and the named paths with the index table's update, read and choice | 0 ps or more | TBD | `make synth` |
+| Cells, area and flops, the store index table's flops among them | none | TBD | `make synth` |
+| Layout at 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack | TBD | `make layout` (part of `make pnr`) |
+| Routed netlist equal to the RTL | proved | TBD | `make equiv-routed` (part of `make pnr`) |
+| Synthesized netlist, one test from X | passes, every control output known after reset | TBD | `make gatesim` (part of `make pnr`) |
+| Mutants killed | 30 drawn | TBD | `make mutants` |
+| Formal proofs | pass | TBD | `make formal` |
+| Protocol models | pass, each run under 5 minutes | TBD | `make model` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | TBD | `.ci/run` |
+
+The known issues of the release, each with its reason, are listed under
+[Known issues](#known-issues).
 
 ## Building and testing
 
@@ -110,7 +170,7 @@ requirements' figures.
 |---|---|---|---|
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by address (min and max, every test) | `make test` |
-| SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
+| SQ address comparisons per load pipe per cycle (the store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here) | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
 | Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 89.3 % and 92.0 %, `rmw_loop` 99.3 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 97.7 %, `list_walk` 93.7 % and 90.8 %, `store_distance` 28 of 28 and 28 of 29 cases | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
 | Same figure, random `mixed` trace (not an aliasing kernel) | none | 85.1 % and 80.7 % | `make test` |
 | Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 92.1 % and 91.7 % (each thread as B, 0.976 loads per cycle alone) | `make test` (`fairness_store_miss`) |
