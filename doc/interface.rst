@@ -520,16 +520,18 @@ slot, does not wait in the following cases:
    the bucket that lies between it and the load has the load's partial tag
    and writes one of the load's bytes.
 
-A load that waits for the filter leaves a wait hint when its table bucket
-holds a store that is older than the load, has the load's partial tag, writes
-one of its bytes and is neither its first nor its second predicted store. The
-hint teaches the predictor the distance to the youngest such store, so that
-later instances of the load compare that store and forward. Each thread holds
-at most one pending hint, and a newer hint of the thread replaces it. A hint
-is written into the predictor only in a cycle in which no dispatch slot reads
-the predictor, and never ahead of the training of a violation. It never
-lowers ``disp_ready`` and never changes either thread's room. A hint may be
-dropped, so a load can wait for the filter in more than one instance.
+A load that waits for the filter names the youngest store of its table bucket
+that is older than the load, has the load's partial tag, writes one of its
+bytes and is not the store of the compare that decided its outcome (the first
+predicted store, or the store of its second slot). When that store is neither
+its first nor its second predicted store, the load leaves a wait hint, which
+teaches the predictor the distance to that store, so that later instances of
+the load compare it and forward. Each thread holds at most one pending hint,
+and a newer hint of the thread replaces it. A hint is written into the
+predictor only in a cycle in which no dispatch slot reads the predictor, and
+never ahead of the training of a violation. It never lowers ``disp_ready``
+and never changes either thread's room. A hint may be dropped, so a load can
+wait for the filter in more than one instance.
 
 Each load pipe makes at most one store-queue address comparison per cycle,
 in either slot. The table's partial-tag matches are not store-queue address
@@ -631,7 +633,8 @@ All registers are 64 bits wide. Counters count from reset, wrap at
 Offset  Name                  Access  Meaning
 ======  ====================  ======  =======================================
 0x00    ``CONTROL``           RW      Bit 0 training enable (reset 1),
-                                      written by every write. Bit 1
+                                      written by every write. While it is
+                                      0, wait hints are dropped too. Bit 1
                                       clear-now: writing 1 clears the
                                       predictor, reads 0.
 0x08    ``EPOCH_INTERVAL``    RW      Bits 31 to 0: cycles between
@@ -644,8 +647,10 @@ Offset  Name                  Access  Meaning
 0x28    ``CNT_COH_REPLAY``    RO      Coherence re-executions
 0x30    ``CNT_SQ_CMP0``       RO      SQ address comparisons of pipe 0
 0x38    ``CNT_SQ_CMP1``       RO      SQ address comparisons of pipe 1
-0x40    ``CNT_TRAIN``         RO      Predictor training writes
-0x48    ``CNT_TRAIN_DROP``    RO      Trainings dropped
+0x40    ``CNT_TRAIN``         RO      Predictor training writes after
+                                      violations. Wait hints are not
+                                      counted.
+0x48    ``CNT_TRAIN_DROP``    RO      Trainings after violations dropped
 ======  ====================  ======  =======================================
 
 Other offsets read as zero and ignore writes. A counter read shows the

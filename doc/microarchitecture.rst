@@ -37,7 +37,7 @@ Unit               Contents
 ``nas_pred``       Predictor table (two copies behind ``nas_pred_ram``), PC
                    and thread hash, valid flops, epoch timer, FP distance,
                    rotation, LSM row and FP generation, training, pending
-                   wait hints and their writes
+                   wait hints and their writes (``nas_pred_hint``)
 ``nas_csr``        Register port, control and epoch registers, counters
 ``nas_lsm``        64 x 48 scheduling matrix, load age matrix, ready and
                    oldest-ready select per pipe with thread round robin
@@ -507,11 +507,13 @@ Signal                        Meaning
                               ``pred_train_ready``
 ``lq_train_hold[t]``          ``pred_train_pending[t]`` is high, or a training
                               request of thread ``t`` waits in the queue
-``lq_wait_hint_*``            Wait hint (thread, predictor index, distance)
-                              passed on from ``ldp_wait_hint_*_c4``, with the
-                              predictor index read from the load's entry. It
-                              never enters the training queue and never
-                              counts in ``lq_train_hold``.
+``lq_wait_hint_*[p]``         Wait hint of pipe ``p`` (thread, predictor
+                              index, distance), passed on in the cycle of
+                              ``ldp_wait_hint_*_c4`` with the predictor index
+                              read from the load's entry. Pipe 1's hint is
+                              left out when pipe 0 has one of the same
+                              thread. A hint never enters the training queue
+                              and never counts in ``lq_train_hold``.
 ============================  ===============================================
 
 The load queue is built from the modules in the following table.
@@ -519,14 +521,14 @@ The load queue is built from the modules in the following table.
 ====================  =========================================================
 Module                Contents
 ====================  =========================================================
-``nas_lq``            Entry vectors, issue read ports, exports to the other
-                      units
+``nas_lq``            Entry vectors, issue read ports, wait hints passed on,
+                      exports to the other units
 ``nas_lq_entry``      Entry state, waits and wake-ups
 ``nas_lq_search``     Resolution and pre-commit searches, recheck marks and
                       flags, search reports
 ``nas_lq_coh``        Coherence search for invalidations and drains
 ``nas_lq_ordf``       Oldest-flag pick, ordering-flush requests, training
-                      queue and dispatch hold, wait hints
+                      queue and dispatch hold
 ====================  =========================================================
 
 4.5 nas_ldpipe
@@ -848,8 +850,8 @@ between when it is younger than the forwarding store and older than the load
 by its store tail. A way of another partial tag is at another word, and a
 way that writes none of the load's bytes cannot change its value, so a load
 of one field can forward from an older way while younger stores to other
-fields of the word are counted. The exemption is safe for the following
-reasons:
+fields of the word are counted. The exemption is safe for plain stores for
+the following reasons:
 
 1. Stores of one word share a table bucket and a partial tag.
 2. Every resolved, undrained plain store of the bucket outside its ways is
@@ -858,17 +860,24 @@ reasons:
    was counted, and drains are in order.
 
 Every plain store of the load's word between the forwarding store and the
-load is therefore a way and is judged by its bytes. SC and AMO are never
-ways, so the rule does not see them. An AMO, and an SC with ``aq``, hold
-every younger load of the thread until they have written the L1 (Section
-9.1), so neither is counted in the filter between the forwarding store and a
-load that issues. An SC without ``aq`` holds no load. It is counted from its
-pre-commit search, which needs only its address and data and can come
-before the forwarding store has drained, although the SC itself executes
-only after that. The bound checker asserts for every exempt load that no
-undrained SC or AMO of its thread lies between its forwarding store and
-itself. The second compare of a walk uses the ways and the filter count read
-at the FP compare.
+load is therefore a way and is judged by its bytes.
+
+SC and AMO are never ways, so the rule does not see them. An SC or AMO
+executes only after every older store of its thread has drained, so a
+performed one never lies between a forwarding store that is still in the SQ
+and the load. An AMO, and an SC with ``aq``, also hold every younger load of
+the thread until they have written the L1 (Section 9.1), so neither is
+counted in the filter between the forwarding store and a load that issues.
+An SC without ``aq`` holds no load, and it is counted from its pre-commit
+search, which needs only its address and data and can come before the
+forwarding store drains. A load that issues after that search and forwards
+from an older way is then exempt, and can commit that way's value although
+the SC succeeds. This case is open (Design Review Record, Section 6, row T1). The bound checker
+asserts for every exempt load that no performed SC or AMO of its thread lies
+between its forwarding store and itself.
+
+The second compare of a walk uses the ways and the filter count read at the
+FP compare.
 
 Each thread has 128 buckets. With 32 buckets and a window of 12 searched
 stores, a load stream with one store in five (``fairness_store_miss`` of
@@ -878,13 +887,16 @@ and 256 gave 1.303 in the same run. 128 was kept for area.
 
 A load whose store finished both searches before the load issued is flagged
 by no search, so without another training it would wait for the filter in
-every instance. A load that reports ``RES_WAIT_DRAIN`` therefore raises a
-wait hint when its bucket, read in c1, holds a valid way that is older than
-the load by its store tail, has the load's partial tag and writes one of its
-bytes. The youngest such way gives the distance (``store tail - 1 - tag``).
-No hint is raised when that way is the load's FP or FP1 store, because its
-bit is already set in the load's vector. A way of another partial tag never
-raises one. The pipe registers the hint and offers it in c4
+every instance. A load that reports ``RES_WAIT_DRAIN`` therefore names the
+youngest valid way of its bucket, read in c1, that is older than the load by
+its store tail, has the load's partial tag, writes one of its bytes and is
+not the store whose compare decided (the FP store, or the second store of a
+walk). The named way gives the distance (``store tail - 1 - tag``) of a wait
+hint. No hint is raised when the named way is the load's FP or FP1 store,
+because its bit is already set in the load's vector. A way of another partial
+tag is never named. The named way of a walking load and that of a load that
+does not walk are both formed from registered state, and the walk decision
+only selects between them. The pipe registers the hint and offers it in c4
 (``ldp_wait_hint_*_c4``) unless a flush kills the load in that cycle. The
 hint makes no SQ address comparison.
 
