@@ -245,24 +245,26 @@ T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          The plan holds t
       searched and undrained while L forwards                   after the older stores of its thread  and lost) and the bound checker's
       from F, L would be exempt (F a way with no                have drained. An AMO and an SC with   assertion that no exempt load has an
       way between) and would commit F's value                   ``aq`` also hold every younger load   undrained SC or AMO of its thread between
-      although the SC succeeds.                                 until their write, which excludes it  its forwarding store and itself.
-                                                                for them. An SC without ``aq`` holds
-                                                                no load and is searched and counted
-                                                                in the filter before it executes, so
+      although the SC succeeds.                                 until their write, which excludes it  its forwarding store and itself
+                                                                for them. An SC without ``aq`` holds  (``a_exempt_no_atomic_between``, which
+                                                                no load and is searched and counted   checks performed ones only).
+                                                                in the filter before it executes. A
+                                                                load that issues after that search
+                                                                and forwards from F is exempt, so
                                                                 for such an SC the fix is open.
-T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The floor case of ``tb_nas_sq_sit`` (a
-      eviction in another bucket raises the       corruption    that would become the oldest valid    floor raised in another bucket and a late
-      thread's floor above S2, a store to A                     way of its bucket. A store younger    store between two ways) and the table
-      younger than S1 that resolves late. A                     than some valid way enters in age     invariant ``a_outside_older`` in every
-      floor applied to every store refuses S2,                  order.                                test.
+T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The ``floor`` scenario of
+      eviction in another bucket raises the       corruption    that would become the oldest valid    ``tb_nas_sq_sit`` (a floor raised in
+      thread's floor above S2, a store to A                     way of its bucket. A store younger    another bucket, then a late store between
+      younger than S1 that resolves late. A                     than some valid way enters in age     two ways) and the table invariant
+      floor applied to every store refuses S2,                  order.                                ``a_outside_older`` in every test.
       which is then outside the ways and younger
       than S1, and a load that forwards from S1
       is wrongly exempt.
-T3    A way is judged empty by the distance of    Data          A way is cleared by its store's       ``tb_nas_sq_sit``: a way drained, then
-      its tag from the drain point. Tags of 7     corruption    drain ack, found by SQ index in the   more than 128 stores of the thread to
-      bits repeat after 128 stores, so a drained                bucket of the store's address, and    other buckets before the same SQ entry and
-      way that was never rewritten looks live                   by a flush that removes its store.    tag return.
-      again and matches a new store at the same                 Emptiness is never inferred from tag
+T3    A way is judged empty by the distance of    Data          A way is cleared by its store's       The ``retag`` scenario of
+      its tag from the drain point. Tags of 7     corruption    drain ack, found by SQ index in the   ``tb_nas_sq_sit`` (a way drained, then
+      bits repeat after 128 stores, so a drained                bucket of the store's address, and    more than 128 stores of the thread to
+      way that was never rewritten looks live                   by a flush that removes its store.    other buckets before the same SQ entry and
+      again and matches a new store at the same                 Emptiness is never inferred from tag  tag return).
       SQ index and tag.                                         distance. The floor is dropped once
                                                                 the drain passes it, which is
                                                                 checked in every cycle.
