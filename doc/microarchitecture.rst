@@ -230,13 +230,13 @@ empties ways would let an older store enter below a younger store of the
 bucket that was evicted before, and a load forwarding from the older one
 could skip a filter wait it needs. A store younger than some valid way needs
 no such check, because every store outside the ways is older than that way
-and so older than the store. With these rules every resolved, undrained plain store of
-a bucket outside its ways is older than every valid way of the bucket, which
-the bound checker asserts in every test. The floor is per thread, so a store
-that resolves after a younger store of another bucket was evicted can be
-refused although it is among the four youngest of its own bucket. The table
-then misses that store, which costs a forward or an exemption and never a
-value.
+and so older than the store. With these rules every resolved, undrained plain
+store of a bucket outside its ways is older than every valid way of the
+bucket, which the bound checker asserts in every test. The floor is per
+thread, so a store that resolves after a younger store of another bucket was
+evicted can be refused although it is among the four youngest of its own
+bucket. The table then misses that store, which costs a forward or an
+exemption and never a value.
 
 Each load pipe reads the four ways of its bucket in c1 with the filter read
 (``ldp_filt_*_c1``) and registers them (``sq_sit_*_c2``). The registers hold
@@ -650,12 +650,11 @@ the ack of a drain request takes a store's count out of the filter.
 
 The store-address pipe registers the operands in the cycle they arrive (a0),
 adds base and immediate (``nas_ag_add``, as the load AG does) and checks the
-range in a1, and in a2 checks
-alignment, writes the entry and registers the resolution search, which is
-seen in a3. Store data is written at the end of the cycle after it arrives.
-Both ports check the entry against the transfer's thread and ROB tag on
-arrival and again when they write it, each through ``nas_own_match``, and the
-registered flush removes a transfer in any stage.
+range in a1, and in a2 checks alignment, writes the entry and registers the
+resolution search, which is seen in a3. Store data is written at the end of
+the cycle after it arrives. Both ports check the entry against the transfer's
+thread and ROB tag on arrival and again when they write it, each through
+``nas_own_match``, and the registered flush removes a transfer in any stage.
 
 4.7 nas_amo
 -----------
