@@ -91,8 +91,8 @@ below, one line each.
   predicted store.
 - Ordering checks by resolution and pre-commit searches of the LQ and the
   searched-store filter, with ordering-flush requests per thread.
-- Predictor training on each violation, wait hints from filter waits that
-  never hold dispatch, and predictor clears by epoch and on request.
+- Predictor training on ordering violations, wait hints from filter waits
+  that never hold dispatch, and predictor clears by epoch and on request.
 - Coherence search for L1 invalidations and for the other thread's drains.
 - In-order, pipelined drain of committed stores per thread, with the threads
   taking turns and a rewind after a miss or retry.
