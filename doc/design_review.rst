@@ -5,10 +5,10 @@ Nasturtium-LSU Design Review Record
 1. Scope
 ========
 
-The architecture plan was reviewed before design work by reviewers who took
-no part in it and who had only the requirements and the plan. They worked
-concrete cases through the plan, recomputed its budgets and reported faults
-they could show with a failing case. A second review of the plan added the
+The architecture plan was reviewed before design work, apart from its
+writing and with only the requirements and the plan at hand. Each review
+worked concrete cases through the plan, recomputed its budgets and reported
+the faults it could show with a failing case. A second review of the plan added the
 atomics and reservation cases of Section 3, and the reviews of three later
 changes to the plan the cases of Sections 4 to 6. Section 6 also lists the
 faults of test runs that led to its change. Each fix is in the plan and in
@@ -111,8 +111,8 @@ S5    A load forwards from an SC that later       Data          No load forwards
 ================
 
 The plan was changed for the dispatch room, the forwarding walk, the search
-window and the training order, and the change was reviewed in the same way by
-a reviewer who had no part in it. The following table holds the findings.
+window and the training order, and the change was reviewed in the same way.
+The following table holds the findings.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
@@ -163,9 +163,8 @@ W6    The search window advances on commit, so a  Throughput    The window cover
 
 The plan was changed again to choose the second compared store of a walk by
 address, from a store index table, and to widen the filter exemption. The
-change was reviewed in the same way by a reviewer who had no part in it. H2
-was already met by the design and is kept as a test. The following table
-holds the findings.
+change was reviewed in the same way. H2 was already met by the design and is
+kept as a test. The following table holds the findings.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
@@ -234,8 +233,8 @@ F2    Training from a filter wait takes a way of  Throughput    Only a way with 
       (``make test``).
 ====  ==========================================  ============  ====================================  ==========================================
 
-The change was reviewed in the same way by a reviewer who had no part in it.
-The following table holds the findings.
+The change was reviewed in the same way. The following table holds the
+findings.
 
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run

@@ -866,14 +866,14 @@ executes only after every older store of its thread has drained, so a
 performed one never lies between a forwarding store that is still in the SQ
 and the load. An AMO, and an SC with ``aq``, also hold every younger load of
 the thread until they have written the L1 (Section 9.1), so neither is
-counted in the filter between the forwarding store and a load that issues.
-An SC without ``aq`` holds no load, and it is counted from its pre-commit
+counted in the filter between the forwarding store and a load that issues. An
+SC without ``aq`` holds no load, and it is counted from its pre-commit
 search, which needs only its address and data and can come before the
 forwarding store drains. A load that issues after that search and forwards
 from an older way is then exempt, and can commit that way's value although
-the SC succeeds. This case is open (Design Review Record, Section 6, row T1). The bound checker
-asserts for every exempt load that no performed SC or AMO of its thread lies
-between its forwarding store and itself.
+the SC succeeds. This case is open (Design Review Record, Section 6, row T1).
+The bound checker asserts for every exempt load that no performed SC or AMO
+of its thread lies between its forwarding store and itself.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.
@@ -1191,10 +1191,11 @@ A drain request that the L1 has not accepted is shown again in the next
 cycle. An SQ drain is shown when it already waited on the port, or when the
 sequencer neither gates the port nor shows its own drain. The gate is on
 while an SC is to be shown, and from ``EXEC_AMO_QUIET`` to the acceptance of
-the unlocking drain apart from the fill and replay waits, so no drain is accepted in the cycle of a locked
-request or after it until the unlocking drain. A drain accepted in that
-window would be missed by the locked read. Responses two cycles after an
-acceptance of the sequencer go to the sequencer, the others to the SQ.
+the unlocking drain apart from the fill and replay waits, so no drain is
+accepted in the cycle of a locked request or after it until the unlocking
+drain. A drain accepted in that window would be missed by the locked read.
+Responses two cycles after an acceptance of the sequencer go to the
+sequencer, the others to the SQ.
 
 The locked load takes port 0 in the cycle after ``amo_sel_block[0]``, when
 pipe 0 has no c1 load. Its response, two cycles later, is removed from
