@@ -220,10 +220,9 @@ F1    A frame word is written by four stores of   Target miss   Four ways per bu
       ways keeps only the two youngest, so a                                                          ``replay_spill_fill``.
       load of bytes that only an older store
       wrote finds its store in no way. The load
-      is not exempt, trains nothing and waits
-      for the filter in every instance (the load
-      at ``0x800000d4`` of
-      ``replay_spill_fill``).
+      is not exempt, trains nothing and keeps
+      waiting for the filter (the load at
+      ``0x800000d4`` of ``replay_spill_fill``).
 F2    Training from a filter wait takes a way of  Throughput    Only a way with the load's partial    ``fairness_store_miss`` (the stream's solo
       any word in the load's bucket, so it                      tag raises a training, and the        rate), ``hint_fairness`` and
       trains distances to unrelated stores, and                 training became a wait hint that      ``train_from_filter_wait``.

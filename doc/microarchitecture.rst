@@ -916,9 +916,9 @@ rate.
 Four ways hold a frame word written by four stores of one pass (a word, a
 half and two bytes) and read back one by one. With two ways the oldest of
 these stores left the bucket, so a load of its bytes found no way, was not
-exempt, raised no training and waited for the filter in every instance (the
-load at PC ``0x800000d4`` of ``replay_spill_fill``). A word written by five
-or more stores of one pass still loses its oldest.
+exempt, raised no training and kept waiting for the filter (the load at PC
+``0x800000d4`` of ``replay_spill_fill``). A word written by five or more
+stores of one pass still loses its oldest.
 
 Two words of one bucket with the same partial tag are taken as one word. A
 way of such a word can be chosen as the candidate or raise a hint towards an
