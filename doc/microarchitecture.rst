@@ -106,7 +106,7 @@ Stage  Work
 c0     ``nas_lsm`` selects the oldest ready load per pipe (``lsm_sel_c0``),
        and the LQ marks it issued and forward-pending at the end of c0
 c1     LQ read through the registered grant (``lsm_grant_c1``), L1 request,
-       filter read, FP and FP1 registered
+       filter and store index table read, FP and FP1 registered
 c2     SQ entry read through the FP, one address comparison, forward
        outcome to the LQ (``ldp_fwd_*_c2``) unless the load walks
 c3     L1 response, outcome to the LQ (``ldp_res_*_c3``), merge, shift and
