@@ -248,8 +248,12 @@ T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          The plan holds t
                                                                 no load and is searched and counted   checks performed ones only).
                                                                 in the filter before it executes. A
                                                                 load that issues after that search
-                                                                and forwards from F is exempt, so
-                                                                for such an SC the fix is open.
+                                                                and forwards from F is exempt, and a
+                                                                simulator run of
+                                                                ``exempt_sc_between`` (seed 1,
+                                                                two-way table) shows L committing
+                                                                F's value although the SC succeeds.
+                                                                For such an SC the fix is open.
 T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The ``floor`` scenario of
       eviction in another bucket raises the       corruption    that would become the oldest valid    ``tb_nas_sq_sit`` (a floor raised in
       thread's floor above S2, a store to A                     way of its bucket. A store younger    another bucket, then a late store between

@@ -871,9 +871,10 @@ SC without ``aq`` holds no load, and it is counted from its pre-commit
 search, which needs only its address and data and can come before the
 forwarding store drains. A load that issues after that search and forwards
 from an older way is then exempt, and can commit that way's value although
-the SC succeeds. This case is open (Design Review Record, Section 6, row T1).
-The bound checker asserts for every exempt load that no performed SC or AMO
-of its thread lies between its forwarding store and itself.
+the SC succeeds. A simulator run of ``exempt_sc_between`` shows it, and the
+case is open (Design Review Record, Section 6, row T1). The bound checker
+asserts for every exempt load that no performed SC or AMO of its thread lies
+between its forwarding store and itself.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.
