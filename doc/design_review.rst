@@ -217,10 +217,10 @@ Row   Failing case                                Severity      Fix             
 F1    A frame word is written by four stores of   Target miss   Four ways per bucket in age order,    ``frame_word_four_stores`` (every warm
       one pass (a word, a half and two bytes)     (97 %)        each with the store's byte mask and   load of the four fields forwards, with no
       and read back one by one. A bucket of two                 a partial word tag.                   drain wait and no ordering flush) and
-      ways keeps only the two youngest, so a                                                          ``replay_spill_fill``.
-      load of bytes that only an older store
-      wrote finds its store in no way. The load
-      is not exempt, trains nothing and keeps
+      ways keeps only the two youngest, so a                                                          ``replay_spill_fill``. A simulator run of
+      load of bytes that only an older store                                                          seed 1 on the two-way table fails, with
+      wrote finds its store in no way. The load                                                       the loads of the two oldest fields waiting
+      is not exempt, trains nothing and keeps                                                         for the drain.
       waiting for the filter (the load at
       ``0x800000d4`` of ``replay_spill_fill``).
 F2    Training from a filter wait takes a way of  Throughput    Only a way with the load's partial    ``fairness_store_miss`` (the stream's solo
