@@ -179,9 +179,6 @@ with every miss printed.
   (`dv/formal/README.rst`, Section 6). The allocator proof takes about 170 s
   on a quiet machine and over 6 minutes on a loaded one, and has a limit of
   600 s.
-- Two cover points are reached only by random tests (`c_flag_both_searches`
-  and `c_epoch_timer_loads_waiting`), so a change of seed could leave them
-  unhit and fail `make coverage`.
 - Branch coverage counts each inclusion of the shared age functions
   (`rtl/include/nas_age_fn.vh`) on its own, and about a third of those
   branches are not taken in every including unit.
