@@ -639,7 +639,9 @@ Offset  Name                  Access  Meaning
                                       predictor, reads 0.
 0x08    ``EPOCH_INTERVAL``    RW      Bits 31 to 0: cycles between
                                       predictor clears, 0 never (reset 0).
-                                      Any clear restarts the interval.
+                                      Any clear restarts the interval. No
+                                      cycles elapse while it is 0, so a
+                                      write from 0 starts the count.
 0x10    ``EPOCH_COUNT``       RO      Bits 31 to 0: predictor clears since
                                       reset
 0x18    ``CNT_FORWARD``       RO      Loads that forwarded from a store
