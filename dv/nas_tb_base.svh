@@ -167,7 +167,6 @@
     bit        warm;
     longint    first_sel;
     bit        first_shared;
-    bit        case_live;
     int        named;
     nas_inst   last_inst;
 
@@ -279,6 +278,7 @@
     longint    ack_cycle;
     int        write_stamp;
     bit        wrote;
+    longint    write_cycle;
     bit        forwarded;
     bit        ordf_covered;
 

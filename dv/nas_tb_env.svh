@@ -1173,6 +1173,8 @@
         $display("FORWARD trace %s misses: %0d named by an ordering flush, %0d waited for the drain, %0d read the L1 otherwise",
                  trace_name, rf.case_kind_n[CASE_NAMED], rf.case_kind_n[CASE_DRAIN_WAIT],
                  rf.case_kind_n[CASE_L1_OTHER]);
+        $display("FORWARD trace %s left out: %0d warm loads whose store the L1 had accepted before their first request, %0d waited for a drain (%0d for that store's ack), %0d named by an ordering flush",
+                 trace_name, rf.left_n, rf.left_waited, rf.left_waited_own, rf.left_named);
         if (trace_name != "mixed") begin
           if (rf.case_n == 0) fail("no warm forwarding case in the trace");
           else if (rate < 97.0)

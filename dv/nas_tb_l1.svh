@@ -780,6 +780,7 @@
         end
         s.write_stamp = next_stamp;
         s.wrote       = 1'b1;
+        s.write_cycle = cycle;
         next_stamp++;
         send_ptr[t]++;
         stats.bump("l1_drain_ack");
@@ -882,6 +883,7 @@
       end
       s.write_stamp = next_stamp;
       s.wrote       = 1'b1;
+      s.write_cycle = cycle;
       next_stamp++;
     endfunction
 

@@ -82,6 +82,7 @@
     longint    exec_sel[int];
     bit        exec_second[int];
     bit        exec_hint[int];
+    longint    exec_wait_from[int];
 
     // first L1 request of each dispatch of a load, by serial
     longint    first_req[int];
@@ -91,6 +92,13 @@
     longint    case_fwd;
     longint    case_kind_n[CASE_KINDS];
     longint    trace_loads;
+
+    // warm loads left out because the L1 already held their store
+    longint    left_n;
+    longint    left_waited;
+    longint    left_waited_own;
+    longint    left_named;
+    longint    left_shown;
 
     function new(nas_l1 l, nas_stats s);
       l1         = l;
@@ -109,6 +117,7 @@
       exec_sel.delete();
       exec_second.delete();
       exec_hint.delete();
+      exec_wait_from.delete();
       first_req.delete();
     endfunction
 
@@ -302,9 +311,15 @@
                          ld.wb_data, ld.op.exp_value));
       end
 
-      // latency classes: a load with all bytes from one store that had not
-      // been offered to the L1 at its request must have forwarded
-      if (all_store && one_store && !(single.drain_seen && single.first_drain_cycle < r.at)) begin
+      if (ld.op.first_sel < 0) begin
+        fail($sformatf("load %s committed with no L1 request seen after its operand",
+                       ld.describe()));
+        return;
+      end
+
+      // latency classes: a load with all bytes from one store that the L1
+      // did not hold at the load's first request must have forwarded
+      if (all_store && one_store && !in_l1_at_request(single, ld)) begin
         ld.forwarded = 1'b1;
         stats.bump("ref_load_forwarded");
         classify(ld, 1'b1);
@@ -313,7 +328,16 @@
       exec_sel.delete(ld.serial);
       exec_second.delete(ld.serial);
       exec_hint.delete(ld.serial);
+      exec_wait_from.delete(ld.serial);
       first_req.delete(ld.serial);
+    endfunction
+
+    // A store is in the L1 for a load when its drain was accepted with an ack
+    // before the load's first L1 request over all its dispatches. A refused
+    // drain wrote nothing. The latency classes and the forwarding cases both
+    // take this test.
+    function bit in_l1_at_request(nas_inst s, nas_inst ld);
+      return s.wrote && s.write_cycle < ld.op.first_sel + 1;
     endfunction
 
     function void classify(nas_inst ld, bit forward);
@@ -413,7 +437,9 @@
     // Earlier requests of the load belong to the same execution when each
     // was a hit with no writeback and no drain of the thread before the next
     // one, so an execution that selects the load again to reach its value is
-    // timed from its first select.
+    // timed from its first select. An earlier hit of the dispatch, from its
+    // first request on, followed by such a drain ack is a wait for the drain,
+    // noted by the cycle of that hit.
     function void measure_execution(nas_inst x);
       nas_l1_req cur;
       int        p;
@@ -436,7 +462,11 @@
             if (prev == null || h.at > prev.at) prev = h;
           end
         if (prev == null || prev.status != ST_HIT) break;
-        if (ack_between(x.op.thread, prev.at, cur.at)) break;
+        if (ack_between(x.op.thread, prev.at, cur.at)) begin
+          if (first_req.exists(x.serial) && prev.at >= first_req[x.serial])
+            exec_wait_from[x.serial] = prev.at;
+          break;
+        end
         if (request_shared(x, prev)) begin
           stats.bump("ref_execution_start_shared");
           break;
@@ -499,10 +529,10 @@
     // The ports do not name the load that a request serves. A request of a
     // thread and word is taken as the first request of the oldest load of
     // that thread and word that has its operand and no first request in its
-    // dispatch yet, and as a repeat when there is none. At the first of these
-    // over all dispatches of a load, a warm load whose bytes the trace gives
-    // to one store of its thread becomes a case when that store had not been
-    // acknowledged by the select one cycle before.
+    // dispatch yet, and as a repeat when there is none. The first of these
+    // over all dispatches of a load is its first request. A warm load whose
+    // bytes the trace gives to one store of its thread is a case when the L1
+    // did not hold that store at that request (in_l1_at_request).
     function void note_requests();
       for (int p = 0; p < PIPES; p++) begin
         nas_l1_req r;
@@ -532,11 +562,8 @@
     endfunction
 
     function void first_select(nas_inst x, longint s, bit shared);
-      nas_inst w;
       x.op.first_sel    = s;
       x.op.first_shared = shared;
-      w = x.op.writer >= 0 ? rob.prog[x.op.thread][x.op.writer].last_inst : null;
-      x.op.case_live = w != null && !(w.acked && w.ack_cycle <= s);
     endfunction
 
     function bit fwd_between(int p, longint from, longint to);
@@ -555,13 +582,11 @@
       int      kind;
       string   why;
       if (!ld.op.warm || ld.op.writer < 0 || !ld.op.has_exp) return;
-      if (ld.op.first_sel < 0) begin
-        fail($sformatf("load %s committed with no L1 request seen after its operand",
-                       ld.describe()));
+      w = rob.prog[ld.op.thread][ld.op.writer].last_inst;
+      if (in_l1_at_request(w, ld)) begin
+        count_left_out(ld, w);
         return;
       end
-      if (!ld.op.case_live) return;
-      w = rob.prog[ld.op.thread][ld.op.writer].last_inst;
       if (ld.op.named != 0) kind = CASE_NAMED;
       else if (ld.forwarded && exec_sel.exists(ld.serial) &&
                fwd_between(ld.wb_pipe, exec_sel[ld.serial] + 1, ld.wb_cycle))
@@ -573,6 +598,9 @@
       if (kind == CASE_L1_OTHER && ld.forwarded) stats.bump("ref_case_forward_without_event");
       if (ld.op.first_shared && kind == CASE_FORWARDED) stats.bump("ref_case_shared_select_forwarded");
       else if (ld.op.first_shared) stats.bump("ref_case_shared_select_missed");
+      if (kind != CASE_FORWARDED && w.wrote && first_req.exists(ld.serial) &&
+          w.write_cycle < first_req[ld.serial])
+        stats.bump("ref_case_missed_dispatch_after_accept");
       case_n++;
       case_kind_n[kind]++;
       if (kind == CASE_FORWARDED) begin
@@ -581,8 +609,35 @@
       end
       if (case_n - case_fwd > 20) return;
       why = case_kind_name(kind);
-      $display("MISS   load %s %s (first select in cycle %0d, store %s acknowledged in cycle %0d)",
-               ld.describe(), why, ld.op.first_sel, w.describe(), w.acked ? w.ack_cycle : -1);
+      $display("MISS   load %s %s (first select in cycle %0d, store %s accepted in cycle %0d, acknowledged in cycle %0d)",
+               ld.describe(), why, ld.op.first_sel, w.describe(), w.wrote ? w.write_cycle : -1,
+               w.acked ? w.ack_cycle : -1);
+    endfunction
+
+    // A warm load whose store the L1 held at its first request is no case.
+    // Those that still waited for a drain of the thread before the execution
+    // that wrote back, or were named by an ordering flush, are counted apart
+    // so that a needless wait is not lost among them. A load can be in both
+    // counts.
+    function void count_left_out(nas_inst ld, nas_inst w);
+      bit    waited;
+      bit    own;
+      string why;
+      waited = exec_wait_from.exists(ld.serial);
+      own    = waited && w.acked && w.ack_cycle >= exec_wait_from[ld.serial] &&
+               w.ack_cycle <= exec_sel[ld.serial];
+      left_n++;
+      if (waited) left_waited++;
+      if (own) left_waited_own++;
+      if (ld.op.named != 0) left_named++;
+      if (!(waited || ld.op.named != 0) || left_shown >= 20) return;
+      left_shown++;
+      if (ld.op.named != 0) why = "named by an ordering flush";
+      else if (own) why = "waited for its store's ack";
+      else why = "waited for a drain";
+      $display("LEFT   load %s %s (first select in cycle %0d, store %s accepted in cycle %0d, acknowledged in cycle %0d)",
+               ld.describe(), why, ld.op.first_sel, w.describe(), w.write_cycle,
+               w.acked ? w.ack_cycle : -1);
     endfunction
 
     function string case_kind_name(int kind);
