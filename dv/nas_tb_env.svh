@@ -9,6 +9,7 @@
   typedef class nas_model_cases;
   typedef class nas_hint;
   typedef class nas_cover_cases;
+  typedef class nas_sit;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -41,6 +42,8 @@
     bit                cases_test;
     nas_cover_cases    cover_cases;
     bit                cover_cases_test;
+    nas_sit            sit;
+    bit                sit_test;
     int                seed;
     bit                finished;
 
@@ -97,6 +100,7 @@
       cases = new(this);
       hint  = new(this);
       cover_cases = new(this);
+      sit   = new(this);
     endfunction
 
     // =========================================================================
@@ -592,6 +596,9 @@
           end else if (cover_cases.handles(test)) begin
             cover_cases_test = 1'b1;
             cover_cases.setup(test);
+          end else if (sit.handles(test)) begin
+            sit_test = 1'b1;
+            sit.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -658,6 +665,7 @@
           else if (cases_test) cases.build();
           else if (hint_test) hint.build();
           else if (cover_cases_test) cover_cases.build();
+          else if (sit_test) sit.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -824,6 +832,7 @@
       if (cases_test) cases.early();
       if (hint_test) hint.early();
       if (cover_cases_test) cover_cases.early();
+      if (sit_test) sit.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -843,6 +852,7 @@
       if (cases_test) cases.sample();
       if (hint_test) hint.sample();
       if (cover_cases_test) cover_cases.sample();
+      if (sit_test) sit.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -990,6 +1000,7 @@
       if (cases_test && !cases.finished) return 1'b0;
       if (hint_test && !hint.finished) return 1'b0;
       if (cover_cases_test && !cover_cases.finished) return 1'b0;
+      if (sit_test && !sit.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1187,6 +1198,7 @@
       if (cases_test) cases.requirements();
       if (hint_test) hint.requirements();
       if (cover_cases_test) cover_cases.requirements();
+      if (sit_test) sit.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

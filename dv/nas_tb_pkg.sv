@@ -17,5 +17,6 @@ package nas_tb_pkg;
   `include "nas_tb_model_cases.svh"
   `include "nas_tb_hint.svh"
   `include "nas_tb_cover.svh"
+  `include "nas_tb_sit.svh"
 
 endpackage
