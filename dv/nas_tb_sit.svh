@@ -12,7 +12,6 @@
 
     localparam int PART_FRAME       = 20;
     localparam int PART_SC_BETWEEN  = 21;
-    localparam int PART_FAIR_TEACH  = 22;
 
     // frame word: a word, a half and two bytes
     localparam int FIELDS           = 4;
@@ -76,10 +75,6 @@
 
     function bit handles(string name);
       return name inside {"frame_word_four_stores", "exempt_sc_between", "hint_fairness"};
-    endfunction
-
-    function void setup(string name);
-      super.setup(name);
     endfunction
 
     // =========================================================================
