@@ -35,9 +35,9 @@
     localparam int BETWEEN_NEED_HI  = 4;
 
     // wait hint beside a load stream of the other thread
-    localparam int STREAM_LOADS     = 2400;
+    localparam int STREAM_LOADS     = 3000;
     localparam int STREAM_BODY      = 8;
-    localparam int FAIR_NEED        = 30;
+    localparam int FAIR_NEED        = 25;
     localparam int FAIR_DRAIN_AFTER = 4;
 
     // Store order of each frame variant, oldest first. Every field takes
