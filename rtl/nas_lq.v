@@ -98,6 +98,10 @@ module nas_lq (
     lq_train_pred_idx,
     lq_train_dist,
     lq_train_hold,
+    lq_wait_hint_valid,
+    lq_wait_hint_thread,
+    lq_wait_hint_pred_idx,
+    lq_wait_hint_dist,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -163,7 +167,7 @@ module nas_lq (
   input  wire [LD_PIPES*MSHR_W-1:0]          ldp_res_mshr_c3;
   input  wire [LD_PIPES*TAG_W-1:0]           ldp_res_wait_tag_c3;
 
-  // training from a filter wait
+  // filter-wait hints
   input  wire [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
   input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
   input  wire [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
@@ -231,6 +235,12 @@ module nas_lq (
   output wire [PRED_IDX_W-1:0]               lq_train_pred_idx;
   output wire [DIST_W-1:0]                   lq_train_dist;
   output wire [NAS_THREADS-1:0]              lq_train_hold;
+
+  // filter-wait hints to the predictor, at most one per thread
+  output wire [LD_PIPES-1:0]                 lq_wait_hint_valid;
+  output wire [LD_PIPES*TID_W-1:0]           lq_wait_hint_thread;
+  output wire [LD_PIPES*PRED_IDX_W-1:0]      lq_wait_hint_pred_idx;
+  output wire [LD_PIPES*DIST_W-1:0]          lq_wait_hint_dist;
 
   // ordering-flush requests and events
   output wire [NAS_THREADS-1:0]              ordf_valid;
@@ -450,8 +460,6 @@ module nas_lq (
   wire [2*TID_W-1:0]                         search_thread;
   wire [NAS_THREADS-1:0]                     train_push;
   wire [NAS_THREADS-1:0]                     train_lost;
-  wire [LD_PIPES-1:0]                        filter_push;
-  wire [LD_PIPES-1:0]                        filter_lost;
 
   nas_lq_search u_search (
       .clk                   (clk),
@@ -540,10 +548,6 @@ module nas_lq (
       .flag_store            (flag_store),
       .flag_coh              (flag_coh),
       .flag_tag              (flag_tag),
-      .ldp_wait_hint_valid_c4    (ldp_wait_hint_valid_c4),
-      .ldp_wait_hint_idx_c4      (ldp_wait_hint_idx_c4),
-      .ldp_wait_hint_thread_c4   (ldp_wait_hint_thread_c4),
-      .ldp_wait_hint_dist_c4     (ldp_wait_hint_dist_c4),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),
@@ -554,10 +558,39 @@ module nas_lq (
       .lq_train_dist         (lq_train_dist),
       .lq_train_hold         (lq_train_hold),
       .train_push            (train_push),
-      .train_lost            (train_lost),
-      .filter_push           (filter_push),
-      .filter_lost           (filter_lost)
+      .train_lost            (train_lost)
   );
+
+  // ===========================================================================
+  // Filter-wait hints
+  // ===========================================================================
+  // A hint is not a violation, so it stays out of the training queue and
+  // never holds dispatch. The predictor keeps one hint per thread, so pipe 1
+  // passes its hint on only when pipe 0 has none of the same thread.
+  reg  [LD_PIPES-1:0]                        hint_valid;
+  reg  [LD_PIPES*PRED_IDX_W-1:0]             hint_pred_idx;
+  integer                                    hint_pipe;
+  integer                                    hint_before;
+
+  always @(*) begin
+    for (hint_pipe = 0; hint_pipe < LD_PIPES; hint_pipe = hint_pipe + 1) begin
+      hint_valid[hint_pipe] = ldp_wait_hint_valid_c4[hint_pipe];
+      for (hint_before = 0; hint_before < hint_pipe; hint_before = hint_before + 1) begin
+        if (ldp_wait_hint_valid_c4[hint_before] &&
+            (ldp_wait_hint_thread_c4[hint_before*TID_W+:TID_W] ==
+             ldp_wait_hint_thread_c4[hint_pipe*TID_W+:TID_W])) begin
+          hint_valid[hint_pipe] = 1'b0;
+        end
+      end
+      hint_pred_idx[hint_pipe*PRED_IDX_W+:PRED_IDX_W] =
+          entry_pred_idx[ldp_wait_hint_idx_c4[hint_pipe*LQ_IDX_W+:LQ_IDX_W]*PRED_IDX_W+:PRED_IDX_W];
+    end
+  end
+
+  assign lq_wait_hint_valid    = hint_valid;
+  assign lq_wait_hint_thread   = ldp_wait_hint_thread_c4;
+  assign lq_wait_hint_pred_idx = hint_pred_idx;
+  assign lq_wait_hint_dist     = ldp_wait_hint_dist_c4;
 
   // ===========================================================================
   // Nets without a use in this unit
@@ -568,7 +601,6 @@ module nas_lq (
   wire unused_nets;
 
   assign unused_nets = ^{disp_kind, alloc_load_tag_d0, unused_grant, mark_valid, search_flag,
-                         search_mark, search_thread, train_push, train_lost,
-                         filter_push, filter_lost};
+                         search_mark, search_thread, train_push, train_lost};
 
 endmodule

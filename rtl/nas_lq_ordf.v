@@ -22,10 +22,6 @@ module nas_lq_ordf (
     flag_store,
     flag_coh,
     flag_tag,
-    ldp_wait_hint_valid_c4,
-    ldp_wait_hint_idx_c4,
-    ldp_wait_hint_thread_c4,
-    ldp_wait_hint_dist_c4,
     ordf_valid,
     ordf_rob_tag,
     lq_ordf_event,
@@ -36,9 +32,7 @@ module nas_lq_ordf (
     lq_train_dist,
     lq_train_hold,
     train_push,
-    train_lost,
-    filter_push,
-    filter_lost
+    train_lost
 );
 
 `include "nas_params.vh"
@@ -80,12 +74,6 @@ module nas_lq_ordf (
   input  wire [LQ_ENTRIES-1:0]               flag_coh;
   input  wire [LQ_ENTRIES*TAG_W-1:0]         flag_tag;
 
-  // training from a filter wait, one per pipe
-  input  wire [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
-  input  wire [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
-  input  wire [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
-  input  wire [LD_PIPES*DIST_W-1:0]          ldp_wait_hint_dist_c4;
-
   // ordering-flush requests and events
   output wire [NAS_THREADS-1:0]              ordf_valid;
   output wire [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
@@ -102,8 +90,6 @@ module nas_lq_ordf (
   output wire [NAS_THREADS-1:0]              lq_train_hold;
   output wire [NAS_THREADS-1:0]              train_push;
   output wire [NAS_THREADS-1:0]              train_lost;
-  output wire [LD_PIPES-1:0]                 filter_push;
-  output wire [LD_PIPES-1:0]                 filter_lost;
 
   // ===========================================================================
   // Age compare
@@ -290,8 +276,7 @@ module nas_lq_ordf (
   // so the request reaches the head no later than the cycle in which its
   // ordering-flush request is raised, when the queue was empty. A load that
   // is killed in that cycle trains nothing. A push that finds the queue full
-  // is dropped. Trainings from filter waits follow the ordering-flush pushes
-  // of both threads in the same cycle, so they never take their room.
+  // is dropped.
   reg  [TRAIN_DEPTH*TID_W-1:0]               train_thread_q;
   reg  [TRAIN_DEPTH*PRED_IDX_W-1:0]          train_pred_idx_q;
   reg  [TRAIN_DEPTH*DIST_W-1:0]              train_dist_q;
@@ -305,11 +290,6 @@ module nas_lq_ordf (
   reg  [NAS_THREADS-1:0]                     push;
   reg  [NAS_THREADS-1:0]                     lost;
   reg  [NAS_THREADS*TRAIN_PTR_W-1:0]         push_slot;
-  reg  [LD_PIPES-1:0]                        filter_take;
-  reg  [LD_PIPES-1:0]                        filter_drop;
-  reg  [LD_PIPES*TRAIN_PTR_W-1:0]            filter_slot;
-  reg  [LD_PIPES*PRED_IDX_W-1:0]             filter_pred_idx;
-  integer                                    filter_pipe;
   reg  [TRAIN_CNT_W-1:0]                     push_fill;
   reg  [TRAIN_PTR_W-1:0]                     push_ptr;
   wire                                       pop;
@@ -346,27 +326,6 @@ module nas_lq_ordf (
         lost[push_thread] = 1'b1;
       end
     end
-    filter_take = {LD_PIPES{1'b0}};
-    filter_drop = {LD_PIPES{1'b0}};
-    filter_slot = {(LD_PIPES * TRAIN_PTR_W) {1'b0}};
-    for (filter_pipe = 0; filter_pipe < LD_PIPES; filter_pipe = filter_pipe + 1) begin
-      filter_slot[filter_pipe*TRAIN_PTR_W+:TRAIN_PTR_W] = push_ptr;
-      if (ldp_wait_hint_valid_c4[filter_pipe] && (push_fill != TRAIN_FULL)) begin
-        filter_take[filter_pipe] = 1'b1;
-        push_fill                = push_fill + 1'b1;
-        push_ptr                 = push_ptr + 1'b1;
-      end else if (ldp_wait_hint_valid_c4[filter_pipe]) begin
-        filter_drop[filter_pipe] = 1'b1;
-      end
-    end
-  end
-
-  // predictor index of the waiting load
-  always @(*) begin
-    for (filter_pipe = 0; filter_pipe < LD_PIPES; filter_pipe = filter_pipe + 1) begin
-      filter_pred_idx[filter_pipe*PRED_IDX_W+:PRED_IDX_W] =
-          entry_pred_idx[ldp_wait_hint_idx_c4[filter_pipe*LQ_IDX_W+:LQ_IDX_W]*PRED_IDX_W+:PRED_IDX_W];
-    end
   end
 
   assign pop = lq_train_valid && pred_train_ready;
@@ -384,7 +343,6 @@ module nas_lq_ordf (
   end
 
   integer wr_thread;
-  integer wr_pipe;
 
   always @(posedge clk) begin
     for (wr_thread = 0; wr_thread < NAS_THREADS; wr_thread = wr_thread + 1) begin
@@ -397,16 +355,6 @@ module nas_lq_ordf (
             pick_dist[wr_thread*DIST_W+:DIST_W];
       end
     end
-    for (wr_pipe = 0; wr_pipe < LD_PIPES; wr_pipe = wr_pipe + 1) begin
-      if (filter_take[wr_pipe]) begin
-        train_thread_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*TID_W+:TID_W] <=
-            ldp_wait_hint_thread_c4[wr_pipe*TID_W+:TID_W];
-        train_pred_idx_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*PRED_IDX_W+:PRED_IDX_W] <=
-            filter_pred_idx[wr_pipe*PRED_IDX_W+:PRED_IDX_W];
-        train_dist_q[filter_slot[wr_pipe*TRAIN_PTR_W+:TRAIN_PTR_W]*DIST_W+:DIST_W] <=
-            ldp_wait_hint_dist_c4[wr_pipe*DIST_W+:DIST_W];
-      end
-    end
   end
 
   assign lq_train_valid    = (train_count_q != {TRAIN_CNT_W{1'b0}});
@@ -416,9 +364,6 @@ module nas_lq_ordf (
 
   assign train_push = push;
   assign train_lost = lost;
-
-  assign filter_push = filter_take;
-  assign filter_lost = filter_drop;
 
   // ===========================================================================
   // Dispatch hold
@@ -435,22 +380,17 @@ module nas_lq_ordf (
 
       wire                                   popped;
       wire [TRAIN_CNT_W-1:0]                 queued;
-      wire [TRAIN_CNT_W-1:0]                 pushed;
 
       assign popped = pop && (lq_train_thread == THREAD_ID);
       assign queued = queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W];
-      assign pushed = {{(TRAIN_CNT_W - 1) {1'b0}}, push[hold_thread]} +
-                      {{(TRAIN_CNT_W - 1) {1'b0}},
-                       filter_take[0] && (ldp_wait_hint_thread_c4[0+:TID_W] == THREAD_ID)} +
-                      {{(TRAIN_CNT_W - 1) {1'b0}},
-                       filter_take[1] && (ldp_wait_hint_thread_c4[TID_W+:TID_W] == THREAD_ID)};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W] <= {TRAIN_CNT_W{1'b0}};
         end else begin
           queued_q[hold_thread*TRAIN_CNT_W+:TRAIN_CNT_W] <=
-              queued + pushed - {{(TRAIN_CNT_W - 1) {1'b0}}, popped};
+              queued + {{(TRAIN_CNT_W - 1) {1'b0}}, push[hold_thread]} -
+              {{(TRAIN_CNT_W - 1) {1'b0}}, popped};
         end
       end
 

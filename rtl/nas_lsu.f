@@ -8,6 +8,7 @@ rtl/nas_alloc_free.v
 rtl/nas_alloc_tags.v
 rtl/nas_alloc_commit.v
 rtl/nas_alloc.v
+rtl/nas_pred_hint.v
 rtl/nas_pred.v
 rtl/nas_csr.v
 rtl/nas_lsm.v

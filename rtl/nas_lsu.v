@@ -302,6 +302,10 @@ module nas_lsu (
   wire [PRED_IDX_W-1:0]                 lq_train_pred_idx;
   wire [DIST_W-1:0]                     lq_train_dist;
   wire [NAS_THREADS-1:0]                lq_train_hold;
+  wire [LD_PIPES-1:0]                   lq_wait_hint_valid;
+  wire [LD_PIPES*TID_W-1:0]             lq_wait_hint_thread;
+  wire [LD_PIPES*PRED_IDX_W-1:0]        lq_wait_hint_pred_idx;
+  wire [LD_PIPES*DIST_W-1:0]            lq_wait_hint_dist;
   wire [NAS_THREADS-1:0]                lq_ordf_event;
   wire                                  lq_coh_replay_event;
 
@@ -486,6 +490,10 @@ module nas_lsu (
       .lq_train_thread       (lq_train_thread),
       .lq_train_pred_idx     (lq_train_pred_idx),
       .lq_train_dist         (lq_train_dist),
+      .lq_wait_hint_valid    (lq_wait_hint_valid),
+      .lq_wait_hint_thread   (lq_wait_hint_thread),
+      .lq_wait_hint_pred_idx (lq_wait_hint_pred_idx),
+      .lq_wait_hint_dist     (lq_wait_hint_dist),
       .csr_epoch_interval    (csr_epoch_interval),
       .csr_epoch_clear       (csr_epoch_clear),
       .csr_train_enable      (csr_train_enable),
@@ -652,6 +660,10 @@ module nas_lsu (
       .lq_train_pred_idx     (lq_train_pred_idx),
       .lq_train_dist         (lq_train_dist),
       .lq_train_hold         (lq_train_hold),
+      .lq_wait_hint_valid    (lq_wait_hint_valid),
+      .lq_wait_hint_thread   (lq_wait_hint_thread),
+      .lq_wait_hint_pred_idx (lq_wait_hint_pred_idx),
+      .lq_wait_hint_dist     (lq_wait_hint_dist),
       .ordf_valid            (ordf_valid),
       .ordf_rob_tag          (ordf_rob_tag),
       .lq_ordf_event         (lq_ordf_event),

@@ -20,6 +20,10 @@ module nas_pred (
     lq_train_thread,
     lq_train_pred_idx,
     lq_train_dist,
+    lq_wait_hint_valid,
+    lq_wait_hint_thread,
+    lq_wait_hint_pred_idx,
+    lq_wait_hint_dist,
     csr_epoch_interval,
     csr_epoch_clear,
     csr_train_enable,
@@ -67,6 +71,12 @@ module nas_pred (
   input  wire [TID_W-1:0]                   lq_train_thread;
   input  wire [PRED_IDX_W-1:0]              lq_train_pred_idx;
   input  wire [DIST_W-1:0]                  lq_train_dist;
+
+  // filter-wait hints, at most one per thread
+  input  wire [LD_PIPES-1:0]                lq_wait_hint_valid;
+  input  wire [LD_PIPES*TID_W-1:0]          lq_wait_hint_thread;
+  input  wire [LD_PIPES*PRED_IDX_W-1:0]     lq_wait_hint_pred_idx;
+  input  wire [LD_PIPES*DIST_W-1:0]         lq_wait_hint_dist;
 
   // registers
   input  wire [EPOCH_CNT_W-1:0]             csr_epoch_interval;
@@ -319,8 +329,67 @@ module nas_pred (
   end
 
   // ===========================================================================
+  // Filter-wait hints
+  // ===========================================================================
+  wire                     train_idle;
+  wire                     train_write;
+  wire                     hint_entry_valid;
+  wire                     hint_read;
+  wire                     hint_write;
+  wire [PRED_IDX_W-1:0]    hint_idx;
+  wire [PRED_WORD_W-1:0]   hint_word;
+
+  assign train_idle       = (train_state_q == TRAIN_IDLE);
+  assign train_write      = train_write0 || train_write1;
+  assign hint_entry_valid = entry_valid_q[hint_idx];
+
+  nas_pred_hint u_hint (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lq_wait_hint_valid   (lq_wait_hint_valid),
+      .lq_wait_hint_thread  (lq_wait_hint_thread),
+      .lq_wait_hint_pred_idx(lq_wait_hint_pred_idx),
+      .lq_wait_hint_dist    (lq_wait_hint_dist),
+      .csr_train_enable     (csr_train_enable),
+      .epoch_bump           (epoch_bump),
+      .alloc_lq_wr_d0       (alloc_lq_wr_d0),
+      .train_idle           (train_idle),
+      .lq_train_valid       (lq_train_valid),
+      .train_write          (train_write),
+      .train_idx            (train_idx_q),
+      .ram_rdata0           (ram_rdata0),
+      .hint_entry_valid     (hint_entry_valid),
+      .hint_read            (hint_read),
+      .hint_write           (hint_write),
+      .hint_idx             (hint_idx),
+      .hint_word            (hint_word)
+  );
+
+  // ===========================================================================
   // Entry valid flops
   // ===========================================================================
+  // A hint sets its valid flop one cycle after its write, which keeps the
+  // dispatch-slot terms of the write off the flop enables. No slot reads the
+  // table in the write cycle, so the next D1 check already sees the flop.
+  // Training and hints never set a flop in the same cycle, and a bump wins
+  // over either.
+  reg                      hint_set_q;
+  reg  [PRED_IDX_W-1:0]    hint_set_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_set_q <= 1'b0;
+    end else begin
+      hint_set_q <= hint_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hint_write) begin
+      hint_set_idx_q <= hint_idx;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= {PRED_ENTRIES{1'b0}};
@@ -328,6 +397,8 @@ module nas_pred (
       entry_valid_q <= {PRED_ENTRIES{1'b0}};
     end else if (train_set_valid) begin
       entry_valid_q[train_idx_q] <= 1'b1;
+    end else if (hint_set_q) begin
+      entry_valid_q[hint_set_idx_q] <= 1'b1;
     end
   end
 
@@ -340,19 +411,25 @@ module nas_pred (
   wire [DISP_SLOTS*PRED_WORD_W-1:0] ram_wdata;
   wire [DISP_SLOTS*PRED_WORD_W-1:0] ram_rdata;
 
-  // copy 0 serves slot 0 and every training read
-  assign ram_ce[0]                   = alloc_lq_wr_d0[0] || train_read || train_write0;
-  assign ram_we[0]                   = train_write0;
-  assign ram_addr[0+:PRED_IDX_W]     = (train_read || train_write0) ?
-                                       train_idx_q : pred_hash_d0[0+:PRED_IDX_W];
-  assign ram_wdata[0+:PRED_WORD_W]   = train_wdata0;
+  // The write data follow the training state rather than the write enables,
+  // so the select comes from a flop. Hints write only while training is idle.
+
+  // copy 0 serves slot 0, every training read and every hint read
+  assign ram_ce[0]                   = alloc_lq_wr_d0[0] || train_read || train_write0 ||
+                                       hint_read || hint_write;
+  assign ram_we[0]                   = train_write0 || hint_write;
+  assign ram_addr[0+:PRED_IDX_W]     = (train_read || train_write0) ? train_idx_q :
+                                       (hint_read || hint_write) ? hint_idx :
+                                       pred_hash_d0[0+:PRED_IDX_W];
+  assign ram_wdata[0+:PRED_WORD_W]   = train_idle ? hint_word : train_wdata0;
 
   // copy 1 serves slot 1
-  assign ram_ce[1]                           = alloc_lq_wr_d0[1] || train_write1;
-  assign ram_we[1]                           = train_write1;
-  assign ram_addr[PRED_IDX_W+:PRED_IDX_W]    = train_write1 ?
-                                               train_idx_q : pred_hash_d0[PRED_IDX_W+:PRED_IDX_W];
-  assign ram_wdata[PRED_WORD_W+:PRED_WORD_W] = train_word_q;
+  assign ram_ce[1]                           = alloc_lq_wr_d0[1] || train_write1 || hint_write;
+  assign ram_we[1]                           = train_write1 || hint_write;
+  assign ram_addr[PRED_IDX_W+:PRED_IDX_W]    = train_write1 ? train_idx_q :
+                                               hint_write ? hint_idx :
+                                               pred_hash_d0[PRED_IDX_W+:PRED_IDX_W];
+  assign ram_wdata[PRED_WORD_W+:PRED_WORD_W] = train_idle ? hint_word : train_word_q;
 
   assign ram_rdata0 = ram_rdata[0+:PRED_WORD_W];
 

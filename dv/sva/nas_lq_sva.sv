@@ -74,8 +74,12 @@ module nas_lq_sva (
     ldp_wait_hint_valid_c4,
     ldp_wait_hint_idx_c4,
     ldp_wait_hint_thread_c4,
-    filter_push,
-    filter_lost
+    ldp_wait_hint_dist_c4,
+    entry_pred_idx,
+    lq_wait_hint_valid,
+    lq_wait_hint_thread,
+    lq_wait_hint_pred_idx,
+    lq_wait_hint_dist
 );
 
 `include "nas_params.vh"
@@ -159,8 +163,12 @@ module nas_lq_sva (
   input  logic [LD_PIPES-1:0]                 ldp_wait_hint_valid_c4;
   input  logic [LD_PIPES*LQ_IDX_W-1:0]        ldp_wait_hint_idx_c4;
   input  logic [LD_PIPES*TID_W-1:0]           ldp_wait_hint_thread_c4;
-  input  logic [LD_PIPES-1:0]                 filter_push;
-  input  logic [LD_PIPES-1:0]                 filter_lost;
+  input  logic [LD_PIPES*DIST_W-1:0]          ldp_wait_hint_dist_c4;
+  input  logic [LQ_ENTRIES*PRED_IDX_W-1:0]    entry_pred_idx;
+  input  logic [LD_PIPES-1:0]                 lq_wait_hint_valid;
+  input  logic [LD_PIPES*TID_W-1:0]           lq_wait_hint_thread;
+  input  logic [LD_PIPES*PRED_IDX_W-1:0]      lq_wait_hint_pred_idx;
+  input  logic [LD_PIPES*DIST_W-1:0]          lq_wait_hint_dist;
 
   // ===========================================================================
   // Reference functions
@@ -466,7 +474,9 @@ module nas_lq_sva (
   // ===========================================================================
   // Reference occupancy: one push per store-flagged load that the request
   // register takes, in the cycle before, while there is room, and one pop per
-  // accepted request. The per-thread counts give the dispatch hold.
+  // accepted request. The per-thread counts give the dispatch hold. Wait
+  // hints are not counted, so the exact checks below leave a hint no way
+  // into the queue, the hold or the room.
   logic [LQ_ENTRIES-1:0] flag_store_q;
   int                    train_count_q;
   int                    train_fill;
@@ -488,12 +498,6 @@ module nas_lq_sva (
                        int'(lq_train_valid && pred_train_ready && (lq_train_thread == TID_W'(t)));
       if (train_push[t]) train_fill++;
     end
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (filter_push[p]) begin
-        train_fill++;
-        queued_next[ldp_wait_hint_thread_c4[p*TID_W+:TID_W]]++;
-      end
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -514,15 +518,12 @@ module nas_lq_sva (
                    (train_push[1] -> train_count_q + int'(train_push[0]) < TRAIN_DEPTH) &&
                    (train_lost[1] -> train_count_q + int'(train_push[0]) == TRAIN_DEPTH));
 
-  // A filter-wait training is pushed only after the ordering-flush pushes of
-  // the cycle, and only for a load that reported a drain wait one cycle
-  // before and is still in the queue.
-  int filter_room;
-
-  always_comb begin
-    filter_room = train_count_q + int'(train_push[0]) + int'(train_push[1]);
-  end
-
+  // ===========================================================================
+  // Wait hints
+  // ===========================================================================
+  // A hint comes from a load that reported a drain wait one cycle before and
+  // is still in the queue. It is passed on with the load's predictor index,
+  // pipe 0 first, and at most one per thread.
   logic [LD_PIPES-1:0]          drain_wait_q;
   logic [LD_PIPES*LQ_IDX_W-1:0] drain_idx_q;
 
@@ -539,15 +540,21 @@ module nas_lq_sva (
     end
   end
 
-  a_filter_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (filter_push[0] -> filter_room < TRAIN_DEPTH) &&
-                   (filter_lost[0] -> filter_room == TRAIN_DEPTH) &&
-                   (filter_push[1] -> filter_room + int'(filter_push[0]) < TRAIN_DEPTH) &&
-                   (filter_lost[1] -> filter_room + int'(filter_push[0]) == TRAIN_DEPTH));
+  logic [LD_PIPES-1:0] hint_expected;
 
-  for (genvar p = 0; p < LD_PIPES; p++) begin : g_filter_train
-    a_filter_train_after_wait :
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      hint_expected[p] = ldp_wait_hint_valid_c4[p];
+      for (int q = 0; q < p; q++) begin
+        if (ldp_wait_hint_valid_c4[q] &&
+            ldp_wait_hint_thread_c4[q*TID_W+:TID_W] == ldp_wait_hint_thread_c4[p*TID_W+:TID_W])
+          hint_expected[p] = 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_hint
+    a_hint_after_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ldp_wait_hint_valid_c4[p] |->
                      drain_wait_q[p] &&
@@ -556,11 +563,23 @@ module nas_lq_sva (
                      lq_thread[ldp_wait_hint_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]*TID_W+:TID_W] ==
                      ldp_wait_hint_thread_c4[p*TID_W+:TID_W]);
 
-    a_filter_push_or_lost :
+    a_hint_passed :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ldp_wait_hint_valid_c4[p] == (filter_push[p] || filter_lost[p]) &&
-                     !(filter_push[p] && filter_lost[p]));
+                     lq_wait_hint_valid[p] == hint_expected[p]);
+
+    a_hint_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lq_wait_hint_valid[p] |->
+                     lq_wait_hint_thread[p*TID_W+:TID_W] == ldp_wait_hint_thread_c4[p*TID_W+:TID_W] &&
+                     lq_wait_hint_dist[p*DIST_W+:DIST_W] == ldp_wait_hint_dist_c4[p*DIST_W+:DIST_W] &&
+                     lq_wait_hint_pred_idx[p*PRED_IDX_W+:PRED_IDX_W] ==
+                     entry_pred_idx[ldp_wait_hint_idx_c4[p*LQ_IDX_W+:LQ_IDX_W]*PRED_IDX_W+:PRED_IDX_W]);
   end
+
+  a_hint_one_per_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &lq_wait_hint_valid |->
+                   lq_wait_hint_thread[0+:TID_W] != lq_wait_hint_thread[TID_W+:TID_W]);
 
   // ROB tag of the request that the thread's last push or loss named
   logic [NAS_THREADS-1:0]           pushed_q;
@@ -605,6 +624,11 @@ module nas_lq_sva (
 
     a_train_push_then_hold :
     assert property (@(posedge clk) disable iff (!rst_n) train_push[t] |=> lq_train_hold[t]);
+
+    // the hold rises only for a violation's training, never for a hint
+    a_hint_no_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $rose(lq_train_hold[t]) |-> $past(train_push[t]) || pred_train_pending[t]);
 
     a_train_queued_bound :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,5 @@
 // =============================================================================
-// nas_pred_sva.sv : predictor rows, FP, training and hold checks
+// nas_pred_sva.sv : predictor rows, FP, training, hint and hold checks
 // =============================================================================
 
 module nas_pred_sva (
@@ -43,6 +43,15 @@ module nas_pred_sva (
     train_write1,
     train_set_valid,
     train_idx_q,
+    train_idle,
+    hint_read,
+    hint_write,
+    hint_idx,
+    hint_word,
+    hint_set_q,
+    hint_set_idx_q,
+    ram_ce,
+    ram_we,
     ram_addr,
     ram_wdata
 );
@@ -89,6 +98,15 @@ module nas_pred_sva (
   input logic                             train_write1;
   input logic                             train_set_valid;
   input logic [PRED_IDX_W-1:0]            train_idx_q;
+  input logic                             train_idle;
+  input logic                             hint_read;
+  input logic                             hint_write;
+  input logic [PRED_IDX_W-1:0]            hint_idx;
+  input logic [PRED_WORD_W-1:0]           hint_word;
+  input logic                             hint_set_q;
+  input logic [PRED_IDX_W-1:0]            hint_set_idx_q;
+  input logic [DISP_SLOTS-1:0]            ram_ce;
+  input logic [DISP_SLOTS-1:0]            ram_we;
   input logic [DISP_SLOTS*PRED_IDX_W-1:0] ram_addr;
   input logic [DISP_SLOTS*PRED_WORD_W-1:0] ram_wdata;
 
@@ -416,18 +434,18 @@ module nas_pred_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       train_write1 |-> (addr1 == last_addr0_q) && (wdata1 == last_word0_q));
 
-  // An entry held by the other thread is never written.
+  // An entry held by the other thread is never written, by training or hint.
   logic [PRED_ENTRIES-1:0] shadow_thread_q;
 
   always_ff @(posedge clk) begin
-    if (train_write0) begin
+    if (ram_ce[0] && ram_we[0]) begin
       shadow_thread_q[addr0] <= wdata0[WORD_THREAD_BIT];
     end
   end
 
   a_foreign_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      train_write0 && entry_valid_q[addr0] |-> (shadow_thread_q[addr0] == wdata0[WORD_THREAD_BIT]));
+      ram_we[0] && entry_valid_q[addr0] |-> (shadow_thread_q[addr0] == wdata0[WORD_THREAD_BIT]));
 
   // A newly valid entry starts from a zero vector.
   a_fresh_single_bit :
@@ -457,10 +475,276 @@ module nas_pred_sva (
                     (($past(csr_epoch_interval) != '0) &&
                      ({1'b0, epoch_timer_q} + 1 >= {1'b0, $past(csr_epoch_interval)}))));
 
-  a_valid_only_by_training :
+  a_valid_only_by_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled1 && !$past(train_set_valid) |-> ((entry_valid_q & ~$past(entry_valid_q)) == '0));
+      settled1 && !$past(train_set_valid) && !$past(hint_set_q) |->
+      ((entry_valid_q & ~$past(entry_valid_q)) == '0));
+
+  // a hint's valid flop is set in the cycle after its write, unless a bump
+  // comes first
+  a_hint_set_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_write |=> hint_set_q && (hint_set_idx_q == $past(hint_idx)));
+
+  a_hint_set_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 && hint_set_q |-> $past(hint_write));
+
+  a_valid_by_hint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled1 && $past(hint_set_q) && !$past(epoch_bump) |->
+      ((entry_valid_q & ~$past(entry_valid_q) & ~(PRED_ENTRIES'(1) << $past(hint_set_idx_q))) == '0) &&
+      entry_valid_q[$past(hint_set_idx_q)]);
+
+  // ===========================================================================
+  // Hint accesses
+  // ===========================================================================
+  // A hint reads copy 0 only when slot 0 does not read it, and writes both
+  // copies only when no slot reads either. Neither happens while a training
+  // runs or waits on the request port, so a hint takes no dispatch cycle and
+  // never goes ahead of a violation's training. The exact hold and pending
+  // checks above leave no room for a hint in either.
+  a_hint_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_read |-> !alloc_lq_wr_d0[0] && ram_ce[0] && !ram_we[0] && (addr0 == hint_idx) &&
+                    !train_access && !pred_hold_req && train_idle && !lq_train_valid && !busy_q);
+
+  a_hint_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_write |-> (alloc_lq_wr_d0 == '0) && (ram_ce == '1) && (ram_we == '1) &&
+                     (addr0 == hint_idx) && (addr1 == hint_idx) &&
+                     (wdata0 == hint_word) && (wdata1 == hint_word) &&
+                     !train_access && !pred_hold_req && train_idle && !lq_train_valid && !busy_q &&
+                     !epoch_bump);
+
+  a_hint_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hint_read && hint_write));
+
+  // Every table write comes from a training or a hint write.
+  a_write_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ram_we[0] -> (train_write0 || hint_write)) && (ram_we[1] -> (train_write1 || hint_write)));
 
 endmodule
 
 bind nas_pred nas_pred_sva u_sva (.*);
+
+// =============================================================================
+// Hint engine
+// =============================================================================
+// The hint checker is bound into the hint unit and shares this file, so that
+// every list that reads the predictor checker reads it too, hence the lint
+// waiver.
+// verilator lint_off DECLFILENAME
+module nas_pred_hint_sva (
+    clk,
+    rst_n,
+    lq_wait_hint_valid,
+    lq_wait_hint_thread,
+    lq_wait_hint_pred_idx,
+    lq_wait_hint_dist,
+    csr_train_enable,
+    epoch_bump,
+    alloc_lq_wr_d0,
+    train_idle,
+    lq_train_valid,
+    train_write,
+    train_idx,
+    ram_rdata0,
+    hint_entry_valid,
+    hint_read,
+    hint_write,
+    hint_idx,
+    hint_word,
+    pend_valid_q,
+    pend_idx_q,
+    pend_dist_q,
+    pick_thread
+);
+
+`include "nas_params.vh"
+
+  input logic                             clk;
+  input logic                             rst_n;
+  input logic [LD_PIPES-1:0]              lq_wait_hint_valid;
+  input logic [LD_PIPES*TID_W-1:0]        lq_wait_hint_thread;
+  input logic [LD_PIPES*PRED_IDX_W-1:0]   lq_wait_hint_pred_idx;
+  input logic [LD_PIPES*DIST_W-1:0]       lq_wait_hint_dist;
+  input logic                             csr_train_enable;
+  input logic                             epoch_bump;
+  input logic [DISP_SLOTS-1:0]            alloc_lq_wr_d0;
+  input logic                             train_idle;
+  input logic                             lq_train_valid;
+  input logic                             train_write;
+  input logic [PRED_IDX_W-1:0]            train_idx;
+  input logic [PRED_WORD_W-1:0]           ram_rdata0;
+  input logic                             hint_entry_valid;
+  input logic                             hint_read;
+  input logic                             hint_write;
+  input logic [PRED_IDX_W-1:0]            hint_idx;
+  input logic [PRED_WORD_W-1:0]           hint_word;
+  input logic [NAS_THREADS-1:0]           pend_valid_q;
+  input logic [NAS_THREADS*PRED_IDX_W-1:0] pend_idx_q;
+  input logic [NAS_THREADS*DIST_W-1:0]    pend_dist_q;
+  input logic [TID_W-1:0]                 pick_thread;
+
+  localparam WORD_THREAD_BIT = VEC_W;
+
+  // ===========================================================================
+  // Reference of the pending hints
+  // ===========================================================================
+  // Each thread keeps the newest hint that training could keep, until the
+  // engine reads its entry or an epoch bump clears it, so the design's slot
+  // must hold exactly that one hint.
+  logic [NAS_THREADS-1:0]            ref_valid_q;
+  logic [NAS_THREADS*PRED_IDX_W-1:0] ref_idx_q;
+  logic [NAS_THREADS*DIST_W-1:0]     ref_dist_q;
+  logic [NAS_THREADS-1:0]            kept;
+  logic [NAS_THREADS*PRED_IDX_W-1:0] kept_idx;
+  logic [NAS_THREADS*DIST_W-1:0]     kept_dist;
+  logic [NAS_THREADS-1:0]            taken;
+
+  always_comb begin
+    kept      = '0;
+    kept_idx  = '0;
+    kept_dist = '0;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      for (int p = LD_PIPES - 1; p >= 0; p--) begin
+        if (lq_wait_hint_valid[p] && lq_wait_hint_thread[p*TID_W+:TID_W] == TID_W'(t)) begin
+          kept[t] = csr_train_enable && !epoch_bump &&
+                    (lq_wait_hint_dist[p*DIST_W+:DIST_W] < VEC_W);
+          kept_idx[t*PRED_IDX_W+:PRED_IDX_W] = lq_wait_hint_pred_idx[p*PRED_IDX_W+:PRED_IDX_W];
+          kept_dist[t*DIST_W+:DIST_W]        = lq_wait_hint_dist[p*DIST_W+:DIST_W];
+        end
+      end
+      taken[t] = hint_read && (pick_thread == TID_W'(t));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= '0;
+      ref_idx_q   <= '0;
+      ref_dist_q  <= '0;
+    end else begin
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        ref_valid_q[t] <= !epoch_bump && (kept[t] || (ref_valid_q[t] && !taken[t]));
+        if (kept[t]) begin
+          ref_idx_q[t*PRED_IDX_W+:PRED_IDX_W] <= kept_idx[t*PRED_IDX_W+:PRED_IDX_W];
+          ref_dist_q[t*DIST_W+:DIST_W]        <= kept_dist[t*DIST_W+:DIST_W];
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
+    a_hint_pending_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pend_valid_q[t] == ref_valid_q[t] &&
+        (ref_valid_q[t] -> pend_idx_q[t*PRED_IDX_W+:PRED_IDX_W] == ref_idx_q[t*PRED_IDX_W+:PRED_IDX_W] &&
+                           pend_dist_q[t*DIST_W+:DIST_W] == ref_dist_q[t*DIST_W+:DIST_W]));
+  end
+
+  a_hint_read_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_read |-> ref_valid_q[pick_thread] &&
+                    hint_idx == ref_idx_q[pick_thread*PRED_IDX_W+:PRED_IDX_W]);
+
+  // ===========================================================================
+  // Hint in flight, from its read to its write or drop
+  // ===========================================================================
+  logic                   flight_q;
+  logic                   decided_q;
+  logic                   clean_q;
+  logic [TID_W-1:0]       flight_thread_q;
+  logic [PRED_IDX_W-1:0]  flight_idx_q;
+  logic [DIST_W-1:0]      flight_dist_q;
+  logic [PRED_WORD_W-1:0] read_word_q;
+  logic                   read_valid_q;
+  logic                   deciding;
+  logic                   disturbed;
+  logic                   conflict;
+  logic                   table_free;
+  logic [PRED_WORD_W-1:0] expected;
+
+  assign deciding   = flight_q && !decided_q;
+  assign disturbed  = flight_q && (epoch_bump || (train_write && train_idx == flight_idx_q));
+  assign conflict   = deciding && hint_entry_valid &&
+                      (ram_rdata0[WORD_THREAD_BIT] != flight_thread_q);
+  assign table_free = train_idle && !lq_train_valid && !epoch_bump;
+
+  // the word read with the hint's bit set, or the bit alone on a fresh entry
+  always_comb begin
+    expected = '0;
+    if (read_valid_q && read_word_q[WORD_THREAD_BIT] == flight_thread_q)
+      expected[VEC_W-1:0] = read_word_q[VEC_W-1:0];
+    expected[flight_dist_q]   = 1'b1;
+    expected[WORD_THREAD_BIT] = flight_thread_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q  <= 1'b0;
+      decided_q <= 1'b0;
+      clean_q   <= 1'b0;
+    end else if (hint_read) begin
+      flight_q  <= 1'b1;
+      decided_q <= 1'b0;
+      clean_q   <= 1'b1;
+    end else if (flight_q) begin
+      flight_q  <= !hint_write && !disturbed && !conflict;
+      decided_q <= 1'b1;
+      clean_q   <= clean_q && !disturbed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hint_read) begin
+      flight_thread_q <= pick_thread;
+      flight_idx_q    <= hint_idx;
+      flight_dist_q   <= ref_dist_q[pick_thread*DIST_W+:DIST_W];
+    end
+    if (deciding) begin
+      read_word_q  <= ram_rdata0;
+      read_valid_q <= hint_entry_valid;
+    end
+  end
+
+  // no table access while the engine has a hint that is not yet written
+  a_hint_read_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hint_read |-> !flight_q);
+
+  a_hint_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_read |-> !alloc_lq_wr_d0[0] && table_free);
+
+  a_hint_decide_idx :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding |-> hint_idx == flight_idx_q);
+
+  // The write comes after the read and the decision, in a cycle that no
+  // dispatch slot, training or waiting request uses, and with no training
+  // write or clear of the entry since the read.
+  a_hint_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_write |-> flight_q && decided_q && clean_q && !disturbed &&
+                     (alloc_lq_wr_d0 == '0) && table_free);
+
+  a_hint_write_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_write |-> hint_idx == flight_idx_q && hint_word == expected &&
+                     !(read_valid_q && read_word_q[WORD_THREAD_BIT] != flight_thread_q));
+
+  // a decided, undisturbed hint is written in the first free cycle
+  a_hint_write_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_q && decided_q && (alloc_lq_wr_d0 == '0) && table_free |-> hint_write);
+
+  // a hint leaves the engine only by its write or for a cause
+  a_hint_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_q && !hint_write && !disturbed && !conflict |=> flight_q);
+
+endmodule
+// verilator lint_on DECLFILENAME
+
+bind nas_pred_hint nas_pred_hint_sva u_sva (.*);
