@@ -107,6 +107,10 @@ module tb_nas_lq;
   wire  [PRED_IDX_W-1:0]               lq_train_pred_idx;
   wire  [DIST_W-1:0]                   lq_train_dist;
   wire  [NAS_THREADS-1:0]              lq_train_hold;
+  wire  [LD_PIPES-1:0]                 lq_wait_hint_valid;
+  wire  [LD_PIPES*TID_W-1:0]           lq_wait_hint_thread;
+  wire  [LD_PIPES*PRED_IDX_W-1:0]      lq_wait_hint_pred_idx;
+  wire  [LD_PIPES*DIST_W-1:0]          lq_wait_hint_dist;
   wire  [NAS_THREADS-1:0]              ordf_valid;
   wire  [NAS_THREADS*ROB_TAG_W-1:0]    ordf_rob_tag;
   wire  [NAS_THREADS-1:0]              lq_ordf_event;
@@ -324,6 +328,13 @@ module tb_nas_lq;
     sq_psearch_tag    = TAG_W'(tag);
     sq_psearch_addr   = addr[PA_W-1:WORD_OFS_W];
     sq_psearch_mask   = mask;
+  endtask
+
+  task automatic hint(input int pipe, input int entry, input int thread, input int distance);
+    ldp_wait_hint_valid_c4[pipe]                     = 1'b1;
+    ldp_wait_hint_idx_c4[pipe*LQ_IDX_W+:LQ_IDX_W]    = LQ_IDX_W'(entry);
+    ldp_wait_hint_thread_c4[pipe*TID_W+:TID_W]       = TID_W'(thread);
+    ldp_wait_hint_dist_c4[pipe*DIST_W+:DIST_W]       = DIST_W'(distance);
   endtask
 
   task automatic flush(input int thread, input int rob_tag);
@@ -1004,6 +1015,59 @@ module tb_nas_lq;
     flush(0, 200);
     tick(2);
     check(!lq_train_valid && lq_train_hold == 2'b00, "queue empty again");
+
+    // -------------------------------------------------------------------------
+    // Wait hints
+    // -------------------------------------------------------------------------
+    // Loads that reported a drain wait offer hints in the next cycle. Each is
+    // passed on with its entry's predictor index, pipe 1 only when pipe 0 has
+    // no hint of the same thread, and none reaches the training queue or the
+    // dispatch hold.
+    make_load(52, 0, 60, 120, ADDR_C, 8'hff, 'h0a1);
+    make_load(53, 0, 61, 120, ADDR_D, 8'hff, 'h0b2);
+    make_load(55, 1, 140, 30, ADDR_E, 8'hff, 'h0c3);
+    for (int round = 0; round < 2; round++) begin
+      int other;
+      other = (round == 0) ? 53 : 55;
+      sel(52);
+      sel(other);
+      tick(2);
+      fwd(52, 1'b0, 0);
+      fwd(other, 1'b0, 0);
+      tick();
+      res(52, RES_WAIT_DRAIN, 0, 119);
+      res(other, RES_WAIT_DRAIN, 0, (round == 0) ? 119 : 29);
+      tick();
+      hint(0, 52, 0, 7);
+      hint(1, other, (round == 0) ? 0 : 1, 12);
+      settle();
+      if (round == 0) begin
+        check(lq_wait_hint_valid == 2'b01 && lq_wait_hint_pred_idx[0+:PRED_IDX_W] == 'h0a1 &&
+              lq_wait_hint_dist[0+:DIST_W] == 7 && lq_wait_hint_thread[0+:TID_W] == 0,
+              "two hints of one thread: pipe 0 passed on alone");
+      end else begin
+        check(lq_wait_hint_valid == 2'b11 &&
+              lq_wait_hint_pred_idx[PRED_IDX_W+:PRED_IDX_W] == 'h0c3 &&
+              lq_wait_hint_dist[DIST_W+:DIST_W] == 12 && lq_wait_hint_thread[TID_W+:TID_W] == 1,
+              "hints of both threads passed on together");
+      end
+      check(!lq_train_valid && lq_train_hold == 2'b00, "no training queued or held for a hint");
+      tick();
+      settle();
+      check(lq_wait_hint_valid == '0 && !lq_train_valid && lq_train_hold == 2'b00,
+            "hint gone, queue and hold still empty");
+      alloc_sq_head_tag[0+:TAG_W]     = TAG_W'(119);
+      alloc_sq_head_tag[TAG_W+:TAG_W] = TAG_W'(29);
+      tick();
+      settle();
+      check(lq_issue_ok[52] && lq_issue_ok[other], "hinted loads ready once the head reaches the tag");
+    end
+    alloc_sq_head_tag = '0;
+    flush(0, 60);
+    tick();
+    flush(1, 140);
+    tick(2);
+    check(!lq_valid[52] && !lq_valid[53] && !lq_valid[55], "hint loads flushed");
 
     // -------------------------------------------------------------------------
     // Kill in C1 and in the ready cycle

@@ -48,6 +48,10 @@ module tb_nas_pred;
   logic [TID_W-1:0]                 lq_train_thread;
   logic [PRED_IDX_W-1:0]            lq_train_pred_idx;
   logic [DIST_W-1:0]                lq_train_dist;
+  logic [LD_PIPES-1:0]              lq_wait_hint_valid;
+  logic [LD_PIPES*TID_W-1:0]        lq_wait_hint_thread;
+  logic [LD_PIPES*PRED_IDX_W-1:0]   lq_wait_hint_pred_idx;
+  logic [LD_PIPES*DIST_W-1:0]       lq_wait_hint_dist;
   logic [EPOCH_CNT_W-1:0]           csr_epoch_interval;
   logic                             csr_epoch_clear;
   logic                             csr_train_enable;
@@ -83,6 +87,10 @@ module tb_nas_pred;
       .lq_train_thread      (lq_train_thread),
       .lq_train_pred_idx    (lq_train_pred_idx),
       .lq_train_dist        (lq_train_dist),
+      .lq_wait_hint_valid   (lq_wait_hint_valid),
+      .lq_wait_hint_thread  (lq_wait_hint_thread),
+      .lq_wait_hint_pred_idx(lq_wait_hint_pred_idx),
+      .lq_wait_hint_dist    (lq_wait_hint_dist),
       .csr_epoch_interval   (csr_epoch_interval),
       .csr_epoch_clear      (csr_epoch_clear),
       .csr_train_enable     (csr_train_enable),
@@ -171,6 +179,36 @@ module tb_nas_pred;
   int              pend_wait_other;
   int              pend_fall [3];
 
+  // filter-wait hints: the pending hint of each thread and the one the
+  // engine has read, with the causes that must drop it
+  bit              hp_valid  [NAS_THREADS];
+  int              hp_idx    [NAS_THREADS];
+  bit [DIST_W-1:0] hp_dist   [NAS_THREADS];
+  bit              fl_busy;
+  bit              fl_thread;
+  int              fl_idx;
+  bit [DIST_W-1:0] fl_dist;
+  bit              fl_cleared;
+  bit              fl_trained;
+  bit              hint_send  [LD_PIPES];
+  bit              hint_thr   [LD_PIPES];
+  int              hint_pidx  [LD_PIPES];
+  int              hint_pdist [LD_PIPES];
+  int              hint_percent;
+  bit              slot1_only;
+  bit              full_dispatch;
+  longint          last_train_write;
+  longint          last_hint_write;
+  int              hints_sent;
+  int              hints_refused;
+  int              hints_replaced;
+  int              hint_reads;
+  int              hints_written;
+  int              hint_drop_clear;
+  int              hint_drop_train;
+  int              hint_drop_other;
+  int              hint_idle_waits;
+
   // FP, FP1 and walk flag of the last slot 0 load
   bit [SQ_ENTRIES-1:0] seen_fp;
   bit [SQ_ENTRIES-1:0] seen_fp1;
@@ -216,6 +254,8 @@ module tb_nas_pred;
     ref_interval = csr_epoch_interval;
     tr_busy    = 0;
     tr_resolve = 0;
+    for (int t = 0; t < NAS_THREADS; t++) hp_valid[t] = 0;
+    fl_busy = 0;
     for (int s = 0; s < DISP_SLOTS; s++) begin
       p1_valid[s] = 0;
       p2_valid[s] = 0;
@@ -325,6 +365,7 @@ module tb_nas_pred;
   // ===========================================================================
   bit           want_train;
   int           table_check_idx = -1;
+  int           hint_check_idx  = -1;
   bit           next_train_thread;
   bit [PRED_IDX_W-1:0] next_train_idx;
   bit [DIST_W-1:0]     next_train_dist;
@@ -362,6 +403,11 @@ module tb_nas_pred;
         tr_conflict = ref_valid[tr_idx] && (ref_thread[tr_idx] != tr_thread);
     end
     table_check_idx = -1;
+    // a hint's valid flop follows its write by a cycle
+    if (hint_check_idx >= 0 && !dut.hint_set_q) begin
+      check_table(hint_check_idx);
+      hint_check_idx = -1;
+    end
 
     sq_step();
 
@@ -383,6 +429,10 @@ module tb_nas_pred;
         thread = directed_thread[s];
         pc     = directed_pc[s];
         if (allow) directed_load[s] = 0;
+      end else if (full_dispatch || slot1_only) begin
+        load   = allow && (full_dispatch || s == 1);
+        thread = 1'($urandom);
+        pc     = pc_pool[$urandom_range(0, PC_POOL - 1)];
       end else begin
         load   = allow && ($urandom_range(0, 99) < disp_percent);
         thread = 1'($urandom);
@@ -415,6 +465,33 @@ module tb_nas_pred;
       lq_train_dist     = next_train_dist;
       want_train        = 0;
     end
+
+    // hints, one-cycle pulses, directed or random
+    lq_wait_hint_valid = '0;
+    for (int lane = 0; lane < LD_PIPES; lane++) begin
+      bit             thread;
+      int             idx;
+      bit [DIST_W-1:0] distance;
+      if (hint_send[lane]) begin
+        thread = hint_thr[lane];
+        idx    = hint_pidx[lane];
+        distance = DIST_W'(hint_pdist[lane]);
+        hint_send[lane] = 0;
+      end else if ($urandom_range(0, 999) < hint_percent) begin
+        thread   = 1'($urandom);
+        idx      = hash_of(pc_pool[$urandom_range(0, PC_POOL - 1)], thread);
+        distance = DIST_W'($urandom_range(0, 7) == 0 ? $urandom_range(0, 63) : $urandom_range(0, 6));
+      end else begin
+        continue;
+      end
+      lq_wait_hint_valid[lane]                          = 1'b1;
+      lq_wait_hint_thread[lane*TID_W+:TID_W]            = thread;
+      lq_wait_hint_pred_idx[lane*PRED_IDX_W+:PRED_IDX_W] = PRED_IDX_W'(idx);
+      lq_wait_hint_dist[lane*DIST_W+:DIST_W]            = distance;
+    end
+    // the LQ passes on one hint per thread, lane 0 first
+    if ((&lq_wait_hint_valid) && lq_wait_hint_thread[0+:TID_W] == lq_wait_hint_thread[TID_W+:TID_W])
+      lq_wait_hint_valid[1] = 1'b0;
 
     csr_epoch_clear    = force_clear || ($urandom_range(0, 9999) < clear_percent);
     force_clear        = 0;
@@ -548,6 +625,11 @@ module tb_nas_pred;
       drop_watch_thread = (take && !csr_train_enable) ? lq_train_thread : tr_thread;
     end
 
+    // a hint never holds dispatch
+    if (pred_hold_req && !tr_busy) fail("dispatch hold without a training");
+
+    hint_step(bump);
+
     // training completion
     if (pred_train_event) begin
       if (!tr_busy) fail("train write with no request");
@@ -618,6 +700,118 @@ module tb_nas_pred;
   endtask
 
   // ===========================================================================
+  // Hint reference
+  // ===========================================================================
+  // The engine's choice between two waiting threads is taken from the design,
+  // and everything else is checked against the reference: which hint it
+  // reads, when it reads and writes, the word it writes and why it drops.
+  task automatic hint_step(bit bump);
+    bit [NAS_THREADS-1:0] kept;
+    int                   kept_idx  [NAS_THREADS];
+    bit [DIST_W-1:0]      kept_dist [NAS_THREADS];
+    bit                   busy;
+
+    busy = tr_busy || lq_train_valid || pred_hold_req;
+
+    // engine back to idle without a write: the hint was dropped
+    if (fl_busy && dut.u_hint.state_q == 2'd0) begin
+      if (fl_cleared) begin
+        hint_drop_clear++;
+      end else if (fl_trained) begin
+        hint_drop_train++;
+      end else if (ref_valid[fl_idx] && (ref_thread[fl_idx] != fl_thread)) begin
+        hint_drop_other++;
+      end else if (!(tr_resolve && rs_idx == fl_idx)) begin
+        fail($sformatf("hint of entry %0d dropped without a cause", fl_idx));
+      end
+      fl_busy = 0;
+    end
+
+    // the write
+    if (dut.hint_write) begin
+      if (!fl_busy) begin
+        fail("hint write with no hint read");
+      end else begin
+        if (fl_cleared || fl_trained)
+          fail($sformatf("hint of entry %0d written after a clear or training write", fl_idx));
+        if (alloc_lq_wr_d0 != '0 || busy || bump)
+          fail("hint written in a cycle with a dispatch read, a training or a clear");
+        if (ref_valid[fl_idx] && ref_thread[fl_idx] != fl_thread)
+          fail($sformatf("hint of thread %0d wrote entry %0d of the other thread", fl_thread, fl_idx));
+        if (!(ref_valid[fl_idx] && ref_thread[fl_idx] == fl_thread)) ref_vec[fl_idx] = '0;
+        ref_vec[fl_idx][fl_dist] = 1;
+        ref_thread[fl_idx] = fl_thread;
+        ref_valid[fl_idx]  = 1;
+        hint_check_idx     = fl_idx;
+        last_hint_write    = cycles_run;
+        hints_written++;
+      end
+      fl_busy = 0;
+    end else if (fl_busy) begin
+      if (bump) fl_cleared = 1;
+      if ((dut.train_write0 || dut.train_write1) && dut.train_idx_q == fl_idx) fl_trained = 1;
+      if (dut.u_hint.state_q == 2'd2 && !busy && !bump && alloc_lq_wr_d0 != '0) hint_idle_waits++;
+    end
+
+    // the read takes the picked thread's pending hint
+    if (dut.hint_read) begin
+      bit t;
+      t = dut.u_hint.pick_thread;
+      if (fl_busy) fail("hint read while another is in flight");
+      if (alloc_lq_wr_d0[0] || busy || bump) fail("hint read in a cycle with slot 0, a training or a clear");
+      if (!hp_valid[t] || dut.hint_idx != PRED_IDX_W'(hp_idx[t])) begin
+        fail($sformatf("hint read of entry %0d, thread %0d has %0b/%0d", dut.hint_idx, t, hp_valid[t],
+                       hp_idx[t]));
+      end
+      if (hp_valid[1 - t] && dut.u_hint.turn_q != t) fail("hint threads not taken in turn");
+      fl_busy      = 1;
+      fl_thread    = t;
+      fl_idx       = hp_idx[t];
+      fl_dist      = hp_dist[t];
+      fl_cleared   = 0;
+      fl_trained   = 0;
+      hp_valid[t]  = 0;
+      hint_reads++;
+    end
+
+    // arrivals, lane 0 first, replacing the pending hint of the thread
+    kept = '0;
+    for (int lane = LD_PIPES - 1; lane >= 0; lane--) begin
+      if (lq_wait_hint_valid[lane]) begin
+        int t;
+        t = int'(lq_wait_hint_thread[lane*TID_W+:TID_W]);
+        kept[t]      = csr_train_enable && !bump && (lq_wait_hint_dist[lane*DIST_W+:DIST_W] < VEC_W);
+        kept_idx[t]  = int'(lq_wait_hint_pred_idx[lane*PRED_IDX_W+:PRED_IDX_W]);
+        kept_dist[t] = lq_wait_hint_dist[lane*DIST_W+:DIST_W];
+      end
+    end
+    for (int lane = 0; lane < LD_PIPES; lane++) begin
+      if (lq_wait_hint_valid[lane]) begin
+        hints_sent++;
+        if (!csr_train_enable || lq_wait_hint_dist[lane*DIST_W+:DIST_W] >= VEC_W) hints_refused++;
+      end
+    end
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      if (kept[t]) begin
+        if (hp_valid[t]) hints_replaced++;
+        hp_valid[t] = 1;
+        hp_idx[t]   = kept_idx[t];
+        hp_dist[t]  = kept_dist[t];
+      end
+    end
+
+    // a clear drops every pending hint
+    if (bump) begin
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (hp_valid[t]) hint_drop_clear++;
+        hp_valid[t] = 0;
+      end
+    end
+
+    if (pred_train_event) last_train_write = cycles_run;
+  endtask
+
+  // ===========================================================================
   // Cycle loop and reset
   // ===========================================================================
   bit take_seen;
@@ -644,6 +838,8 @@ module tb_nas_pred;
   task automatic apply_reset(int cycles);
     rst_n = 0;
     lq_train_valid = 0;
+    lq_wait_hint_valid = '0;
+    for (int lane = 0; lane < LD_PIPES; lane++) hint_send[lane] = 0;
     take_seen = 0;
     alloc_lq_wr_d0 = '0;
     alloc_hold_ack = 0;
@@ -799,7 +995,36 @@ module tb_nas_pred;
     while (lq_train_valid || tr_busy || want_train || pred_hold_req) cycle();
   endtask
 
+  // ===========================================================================
+  // Hints
+  // ===========================================================================
+  task automatic send_hint(int lane, bit thread, int idx, int distance);
+    hint_send[lane]  = 1;
+    hint_thr[lane]   = thread;
+    hint_pidx[lane]  = idx;
+    hint_pdist[lane] = distance;
+  endtask
+
+  // until no hint is about to be sent, waits or is in flight
+  task automatic hints_settle();
+    cycle();
+    while (hint_send[0] || hint_send[1] || hp_valid[0] || hp_valid[1] || fl_busy) cycle();
+    cycle();
+  endtask
+
+  // until the engine holds a read hint that waits for its write
+  task automatic hint_waiting();
+    cycle();
+    while (!(fl_busy && dut.u_hint.state_q == 2'd2)) cycle();
+  endtask
+
   int drops_before;
+  int reads_before;
+  int writes_before;
+  int replaced_before;
+  int other_before;
+  int clear_before;
+  int trained_before;
 
   initial begin
     int seed;
@@ -837,6 +1062,21 @@ module tb_nas_pred;
     sq_frozen = 0;
     directed_fixed = 0;
     walk_cases = 0;
+    for (int lane = 0; lane < LD_PIPES; lane++) hint_send[lane] = 0;
+    hint_percent = 0;
+    slot1_only = 0;
+    full_dispatch = 0;
+    last_train_write = 0;
+    last_hint_write = 0;
+    hints_sent = 0;
+    hints_refused = 0;
+    hints_replaced = 0;
+    hint_reads = 0;
+    hints_written = 0;
+    hint_drop_clear = 0;
+    hint_drop_train = 0;
+    hint_drop_other = 0;
+    hint_idle_waits = 0;
     sq_reset();
     apply_reset(4);
 
@@ -947,8 +1187,113 @@ module tb_nas_pred;
       fail("training pending cases not reached");
 
     // -------------------------------------------------------------------------
+    // Filter-wait hints
+    // -------------------------------------------------------------------------
+    // no table access while both slots read, and the write once they stop
+    reads_before  = hint_reads;
+    writes_before = hints_written;
+    full_dispatch = 1;
+    send_hint(0, 0, 600, 2);
+    repeat (30) cycle();
+    if (hint_reads != reads_before || hints_written != writes_before)
+      fail("hint used the table while both slots read it");
+    full_dispatch = 0;
+    hints_settle();
+    expect_entry(600, 1, 0, 36'h4, "hint written once dispatch stopped");
+
+    // read while only slot 1 reads, written once neither does
+    reads_before  = hint_reads;
+    writes_before = hints_written;
+    slot1_only = 1;
+    send_hint(0, 1, 601, 5);
+    repeat (20) cycle();
+    if (hint_reads != reads_before + 1) fail("hint not read while slot 0 was idle");
+    if (hints_written != writes_before) fail("hint written while slot 1 read");
+    slot1_only = 0;
+    hints_settle();
+    expect_entry(601, 1, 1, 36'h20, "hint written after slot 1 stopped");
+
+    // A newer hint of the thread replaces the pending one, and of two hints of
+    // one thread in a cycle the LQ passes on lane 0's.
+    replaced_before = hints_replaced;
+    full_dispatch = 1;
+    send_hint(0, 0, 602, 1);
+    cycle();
+    send_hint(1, 0, 603, 3);
+    cycle();
+    send_hint(0, 1, 604, 2);
+    send_hint(1, 1, 605, 4);
+    repeat (5) cycle();
+    full_dispatch = 0;
+    hints_settle();
+    if (hints_replaced != replaced_before + 1) fail("newer hint did not replace the pending one");
+    expect_entry(602, 0, 0, '0, "replaced hint not written");
+    expect_entry(603, 1, 0, 36'h8, "replacing hint written");
+    expect_entry(604, 1, 1, 36'h4, "lane 0 hint written");
+    expect_entry(605, 0, 0, '0, "lane 1 hint of the same thread not passed on");
+
+    // merged into a trained entry of the thread
+    train(0, 606, 0);
+    send_hint(0, 0, 606, 4);
+    hints_settle();
+    expect_entry(606, 1, 0, 36'h11, "hint merged into the trained entry");
+
+    // an entry of the other thread is kept
+    train(1, 607, 5);
+    other_before = hint_drop_other;
+    send_hint(1, 0, 607, 1);
+    hints_settle();
+    expect_entry(607, 1, 1, 36'h20, "entry of the other thread kept");
+    if (hint_drop_other != other_before + 1) fail("hint on the other thread's entry not dropped");
+
+    // a clear drops a pending hint, and one between its read and its write
+    clear_before = hint_drop_clear;
+    full_dispatch = 1;
+    send_hint(0, 0, 608, 2);
+    repeat (3) cycle();
+    force_clear = 1;
+    repeat (3) cycle();
+    full_dispatch = 0;
+    hints_settle();
+    expect_entry(608, 0, 0, '0, "pending hint dropped by a clear");
+    slot1_only = 1;
+    send_hint(0, 0, 609, 2);
+    hint_waiting();
+    force_clear = 1;
+    repeat (3) cycle();
+    slot1_only = 0;
+    hints_settle();
+    expect_entry(609, 0, 0, '0, "hint in flight dropped by a clear");
+    if (hint_drop_clear != clear_before + 2) fail("hints not dropped by the clears");
+
+    // a training of the hint's entry between its read and its write drops it
+    trained_before = hint_drop_train;
+    slot1_only = 1;
+    send_hint(1, 0, 610, 3);
+    hint_waiting();
+    train(0, 610, 6);
+    slot1_only = 0;
+    hints_settle();
+    expect_entry(610, 1, 0, 36'h40, "hint dropped after a training of its entry");
+    if (hint_drop_train != trained_before + 1) fail("hint not dropped by the training of its entry");
+
+    // a training of another entry goes first and the hint follows it
+    slot1_only = 1;
+    send_hint(0, 1, 611, 3);
+    hint_waiting();
+    slot1_only = 0;
+    train(1, 612, 6);
+    hints_settle();
+    expect_entry(611, 1, 1, 36'h8, "hint written after the training");
+    expect_entry(612, 1, 1, 36'h40, "training ahead of the hint");
+    if (last_hint_write <= last_train_write) fail("hint written ahead of a waiting training");
+    check_table(611);
+    check_table(612);
+
+    // -------------------------------------------------------------------------
     // Random traffic
     // -------------------------------------------------------------------------
+    hint_percent = 30;
     disp_percent = 45;
     for (int phase = 0; phase < 8; phase++) begin
       ack_percent        = (phase % 2 == 0) ? 100 : 60;
@@ -979,8 +1324,16 @@ module tb_nas_pred;
     set_interval = 0;
     withdraw_percent = 0;
     disp_percent = 0;
+    hint_percent = 0;
     want_train = 0;
     repeat (TRAIN_TIMEOUT) cycle();
+
+    $display("hints sent %0d (refused %0d, replaced %0d), read %0d, written %0d, dropped by a clear %0d, by a training %0d, on the other thread's entry %0d, write cycles lost to dispatch %0d",
+             hints_sent, hints_refused, hints_replaced, hint_reads, hints_written, hint_drop_clear,
+             hint_drop_train, hint_drop_other, hint_idle_waits);
+    if (hints_written < 100 || hints_replaced < 10 || hints_refused < 10 || hint_drop_clear < 5 ||
+        hint_drop_other < 5 || hint_idle_waits < 10)
+      fail("hint cases too thin");
 
     $display("rows %0d (non-zero %0d, FP %0d, FP1 %0d), trainings %0d, drops %0d, bumps in flight %0d, withdrawn %0d, epochs %0d",
              rows_checked, rows_nonzero, fps_found, fp1s_found, trains_done, drops_seen, bumps_mid_train,
