@@ -23,3 +23,4 @@ dv/sva/nas_sq_drain_cov.sv
 dv/sva/nas_amo_exec_cov.sv
 dv/sva/nas_amo_fence_cov.sv
 dv/sva/nas_hint_cov.sv
+dv/sva/nas_pred_hint_cov.sv
