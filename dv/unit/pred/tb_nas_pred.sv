@@ -789,6 +789,7 @@ module tb_nas_pred;
       if (lq_wait_hint_valid[lane]) begin
         hints_sent++;
         if (!csr_train_enable || lq_wait_hint_dist[lane*DIST_W+:DIST_W] >= VEC_W) hints_refused++;
+        else if (bump) hint_drop_clear++;
       end
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
@@ -1265,6 +1266,25 @@ module tb_nas_pred;
     hints_settle();
     expect_entry(609, 0, 0, '0, "hint in flight dropped by a clear");
     if (hint_drop_clear != clear_before + 2) fail("hints not dropped by the clears");
+
+    // refused with training disabled or beyond the vector, dropped on arrival
+    // in the cycle of a clear
+    drops_before = hints_refused;
+    set_enable = 0;
+    send_hint(0, 0, 613, 2);
+    hints_settle();
+    set_enable = 1;
+    send_hint(1, 1, 614, 36);
+    hints_settle();
+    clear_before = hint_drop_clear;
+    send_hint(0, 0, 615, 2);
+    force_clear = 1;
+    hints_settle();
+    expect_entry(613, 0, 0, '0, "hint refused with training disabled");
+    expect_entry(614, 0, 0, '0, "hint refused beyond the vector");
+    expect_entry(615, 0, 0, '0, "hint dropped on arrival with a clear");
+    if (hints_refused != drops_before + 2) fail("hints not refused");
+    if (hint_drop_clear != clear_before + 1) fail("hint not dropped on arrival with a clear");
 
     // a training of the hint's entry between its read and its write drops it
     trained_before = hint_drop_train;
