@@ -961,6 +961,27 @@ thread check, which only gates the FP1-found bit. The FP1 chain in D1 is
 therefore shorter than the FP's, which leaves room for the tag add, and the
 walk flag in D2 is an entry compare and an OR with no add in front.
 
+8.2 Filter-wait hints
+---------------------
+
+Filter-wait hints are written by ``nas_pred_hint`` in table cycles that
+dispatch and training leave free. The LQ passes on at most one hint per
+thread and cycle on ``lq_wait_hint_*``, taking pipe 0's when both pipes
+carry a hint of one thread and both when their threads differ. Each thread
+has one pending hint, and a newer hint of the thread replaces it. A hint
+that arrives with training disabled, with a distance of 36 or more, or in
+the cycle of an epoch bump is dropped. The write is the read-modify-write of
+a training. Copy 0 is read in a cycle in which slot 0 does not read it, the
+word is decided in the next cycle, and both copies are written in the first
+later cycle in which neither slot reads. Neither access is made while the
+trainer is busy or a training request is on the port, so a hint never holds
+dispatch, never changes ``pred_train_pending`` or the room, and never goes
+ahead of a violation's training. A hint is dropped when its entry is valid
+and of the other thread, and when an epoch bump or a training write to its
+entry falls between its read and its write. Two pending hints are written in
+turn. A flush leaves pending hints in place, because a hint is predictor
+content and names no op. Hint writes are not counted in ``CNT_TRAIN``.
+
 9. Atomics and fences
 =====================
 
