@@ -232,7 +232,7 @@ def make_copy(name):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     for entry in os.listdir(ROOT):
-        if entry in SKIP:
+        if entry in SKIP or entry.startswith("build"):
             continue
         source = os.path.join(ROOT, entry)
         if os.path.isdir(source):
