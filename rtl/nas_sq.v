@@ -741,6 +741,8 @@ module nas_sq (
   wire [SIT_SLOTS-1:0]                  sit_way_valid;
   wire [SIT_SLOTS*SQ_IDX_W-1:0]         sit_way_idx;
   wire [SIT_SLOTS*TAG_W-1:0]            sit_way_tag;
+  wire [SIT_SLOTS*MASK_W-1:0]           sit_way_mask;
+  wire [SIT_SLOTS*SIT_PTAG_W-1:0]       sit_way_ptag;
   wire                                  sit_upd_valid;
   wire [SQ_IDX_W-1:0]                   sit_upd_idx;
 
@@ -787,6 +789,8 @@ module nas_sq (
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),
+      .sit_way_mask         (sit_way_mask),
+      .sit_way_ptag         (sit_way_ptag),
       .sit_upd_valid        (sit_upd_valid),
       .sit_upd_idx          (sit_upd_idx)
   );

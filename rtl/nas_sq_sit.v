@@ -1,5 +1,5 @@
 // =============================================================================
-// nas_sq_sit.v : store index table, two youngest stores per word hash
+// nas_sq_sit.v : store index table, youngest stores per word hash
 // =============================================================================
 
 module nas_sq_sit (
@@ -34,6 +34,8 @@ module nas_sq_sit (
     sit_way_valid,
     sit_way_idx,
     sit_way_tag,
+    sit_way_mask,
+    sit_way_ptag,
     sit_upd_valid,
     sit_upd_idx
 );
@@ -47,57 +49,60 @@ module nas_sq_sit (
   localparam SETS      = NAS_THREADS * SIT_BUCKETS;
   localparam SET_W     = TID_W + SIT_IDX_W;
   localparam SLOTS     = SETS * SIT_WAYS;
+  localparam WAY_CNT_W = $clog2(SIT_WAYS + 1);
   localparam KILL_BITS = 64;
   localparam KILL_W    = 7;
 
   // ===========================================================================
   // Ports
   // ===========================================================================
-  input  wire                                   clk;
-  input  wire                                   rst_n;
+  input  wire                                    clk;
+  input  wire                                    rst_n;
 
   // allocation, for the store tail of each thread
-  input  wire [DISP_SLOTS*TID_W-1:0]            disp_thread;
-  input  wire [DISP_SLOTS-1:0]                  alloc_sq_wr_d0;
-  input  wire [DISP_SLOTS*TAG_W-1:0]            alloc_store_tag_d0;
+  input  wire [DISP_SLOTS*TID_W-1:0]             disp_thread;
+  input  wire [DISP_SLOTS-1:0]                   alloc_sq_wr_d0;
+  input  wire [DISP_SLOTS*TAG_W-1:0]             alloc_store_tag_d0;
 
   // flush and drain position
-  input  wire                                   alloc_flush_f1;
-  input  wire [TID_W-1:0]                       alloc_flush_thread_f1;
-  input  wire [NAS_THREADS*TAG_W-1:0]           alloc_sq_head_tag;
-  input  wire [SQ_ENTRIES-1:0]                  sq_flush_kill;
+  input  wire                                    alloc_flush_f1;
+  input  wire [TID_W-1:0]                        alloc_flush_thread_f1;
+  input  wire [NAS_THREADS*TAG_W-1:0]            alloc_sq_head_tag;
+  input  wire [SQ_ENTRIES-1:0]                   sq_flush_kill;
 
   // address write of a plain store
-  input  wire                                   upd_valid_a2;
-  input  wire [TID_W-1:0]                       upd_thread_a2;
-  input  wire [SQ_IDX_W-1:0]                    upd_idx_a2;
-  input  wire [TAG_W-1:0]                       upd_tag_a2;
-  input  wire [FILTER_IDX_W-1:0]                upd_bucket_a2;
-  input  wire [MASK_W-1:0]                      upd_mask_a2;
-  input  wire [SIT_PTAG_W-1:0]                  upd_ptag_a2;
+  input  wire                                    upd_valid_a2;
+  input  wire [TID_W-1:0]                        upd_thread_a2;
+  input  wire [SQ_IDX_W-1:0]                     upd_idx_a2;
+  input  wire [TAG_W-1:0]                        upd_tag_a2;
+  input  wire [FILTER_IDX_W-1:0]                 upd_bucket_a2;
+  input  wire [MASK_W-1:0]                       upd_mask_a2;
+  input  wire [SIT_PTAG_W-1:0]                   upd_ptag_a2;
 
   // drain ack of a plain store
-  input  wire                                   free_valid;
-  input  wire [TID_W-1:0]                       free_thread;
-  input  wire [SQ_IDX_W-1:0]                    free_idx;
-  input  wire [FILTER_IDX_W-1:0]                free_bucket;
+  input  wire                                    free_valid;
+  input  wire [TID_W-1:0]                        free_thread;
+  input  wire [SQ_IDX_W-1:0]                     free_idx;
+  input  wire [FILTER_IDX_W-1:0]                 free_bucket;
 
   // load pipe reads
-  input  wire [LD_PIPES-1:0]                    ldp_filt_rd_c1;
-  input  wire [LD_PIPES*TID_W-1:0]              ldp_filt_thread_c1;
-  input  wire [LD_PIPES*WORD_ADDR_W-1:0]        ldp_filt_addr_c1;
-  output wire [LD_PIPES*SIT_WAYS-1:0]           sq_sit_valid_c2;
-  output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0]  sq_sit_idx_c2;
-  output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]     sq_sit_tag_c2;
-  output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]    sq_sit_mask_c2;
+  input  wire [LD_PIPES-1:0]                     ldp_filt_rd_c1;
+  input  wire [LD_PIPES*TID_W-1:0]               ldp_filt_thread_c1;
+  input  wire [LD_PIPES*WORD_ADDR_W-1:0]         ldp_filt_addr_c1;
+  output wire [LD_PIPES*SIT_WAYS-1:0]            sq_sit_valid_c2;
+  output wire [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0]   sq_sit_idx_c2;
+  output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]      sq_sit_tag_c2;
+  output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]     sq_sit_mask_c2;
   output wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
 
-  // table state for the bound checker
-  output wire [SLOTS-1:0]                       sit_way_valid;
-  output wire [SLOTS*SQ_IDX_W-1:0]              sit_way_idx;
-  output wire [SLOTS*TAG_W-1:0]                 sit_way_tag;
-  output wire                                   sit_upd_valid;
-  output wire [SQ_IDX_W-1:0]                    sit_upd_idx;
+  // table state for the bound checkers
+  output wire [SLOTS-1:0]                        sit_way_valid;
+  output wire [SLOTS*SQ_IDX_W-1:0]               sit_way_idx;
+  output wire [SLOTS*TAG_W-1:0]                  sit_way_tag;
+  output wire [SLOTS*MASK_W-1:0]                 sit_way_mask;
+  output wire [SLOTS*SIT_PTAG_W-1:0]             sit_way_ptag;
+  output wire                                    sit_upd_valid;
+  output wire [SQ_IDX_W-1:0]                     sit_upd_idx;
 
   `include "nas_age_fn.vh"
 
@@ -105,22 +110,24 @@ module nas_sq_sit (
   // share a filter bucket and a table bucket.
   function automatic [SIT_IDX_W-1:0] sit_fold;
     input [FILTER_IDX_W-1:0] filter_bucket;
+    integer bit_pos;
     begin
-      sit_fold = filter_bucket[SIT_IDX_W-1:0] ^
-          {{(SIT_IDX_W - 1) {1'b0}}, filter_bucket[FILTER_IDX_W-1]};
+      sit_fold = {SIT_IDX_W{1'b0}};
+      for (bit_pos = 0; bit_pos < FILTER_IDX_W; bit_pos = bit_pos + 1) begin
+        sit_fold[bit_pos%SIT_IDX_W] = sit_fold[bit_pos%SIT_IDX_W] ^ filter_bucket[bit_pos];
+      end
     end
   endfunction
 
   // ===========================================================================
   // Way storage
   // ===========================================================================
-  // Slot (set * SIT_WAYS + way), set = {thread, bucket}. Way 0 holds the
-  // younger store whenever both ways are valid.
-  reg  [SLOTS-1:0]                  way_valid_q;
-  reg  [SLOTS*SQ_IDX_W-1:0]         way_idx_q;
-  reg  [SLOTS*TAG_W-1:0]            way_tag_q;
-  reg  [SLOTS*MASK_W-1:0]           way_mask_q;
-  reg  [SLOTS*SIT_PTAG_W-1:0]       way_ptag_q;
+  // Slot (set * SIT_WAYS + way), set = {thread, bucket}.
+  reg  [SLOTS-1:0]                   way_valid_q;
+  reg  [SLOTS*SQ_IDX_W-1:0]          way_idx_q;
+  reg  [SLOTS*TAG_W-1:0]             way_tag_q;
+  reg  [SLOTS*MASK_W-1:0]            way_mask_q;
+  reg  [SLOTS*SIT_PTAG_W-1:0]        way_ptag_q;
 
   // ===========================================================================
   // Store tail of each thread
@@ -128,8 +135,8 @@ module nas_sq_sit (
   // A way whose tag is not older than the tail names a store that a flush
   // removed. The tail follows the allocator: the tag after the youngest
   // store taken, less the stores a flush removes in f1.
-  reg  [NAS_THREADS*TAG_W-1:0]      tail_q;
-  wire [KILL_W-1:0]                 kill_count;
+  reg  [NAS_THREADS*TAG_W-1:0]       tail_q;
+  wire [KILL_W-1:0]                  kill_count;
 
   nas_alloc_count #(
       .LEVELS(KILL_W - 1)
@@ -166,21 +173,21 @@ module nas_sq_sit (
   // ===========================================================================
   // Drain release
   // ===========================================================================
-  wire [SIT_IDX_W-1:0]              free_set_bucket = sit_fold(free_bucket);
+  wire [SIT_IDX_W-1:0]               free_set_bucket = sit_fold(free_bucket);
 
   // ===========================================================================
   // Update register
   // ===========================================================================
   // The address write is registered, and the next cycle reads the bucket's
-  // two ways, orders the store against them and writes the bucket back, so
-  // two updates of one bucket in a row need no bypass.
-  reg                               upd_valid_q;
-  reg  [TID_W-1:0]                  upd_thread_q;
-  reg  [SQ_IDX_W-1:0]               upd_idx_q;
-  reg  [TAG_W-1:0]                  upd_tag_q;
-  reg  [SIT_IDX_W-1:0]              upd_bucket_q;
-  reg  [MASK_W-1:0]                 upd_mask_q;
-  reg  [SIT_PTAG_W-1:0]             upd_ptag_q;
+  // ways, orders the store against them and writes the bucket back, so two
+  // updates of one bucket in a row need no bypass.
+  reg                                upd_valid_q;
+  reg  [TID_W-1:0]                   upd_thread_q;
+  reg  [SQ_IDX_W-1:0]                upd_idx_q;
+  reg  [TAG_W-1:0]                   upd_tag_q;
+  reg  [SIT_IDX_W-1:0]               upd_bucket_q;
+  reg  [MASK_W-1:0]                  upd_mask_q;
+  reg  [SIT_PTAG_W-1:0]              upd_ptag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,15 +214,15 @@ module nas_sq_sit (
   // ===========================================================================
   // Bucket read of the update
   // ===========================================================================
-  wire [SET_W-1:0]                  upd_set = {upd_thread_q, upd_bucket_q};
-  wire [TAG_W-1:0]                  upd_tail = tail_q[upd_thread_q*TAG_W+:TAG_W];
-  wire                              upd_free_here = free_valid && (free_thread == upd_thread_q) &&
-                                                    (free_set_bucket == upd_bucket_q);
-  reg  [SIT_WAYS-1:0]               read_valid;
-  reg  [SIT_WAYS*SQ_IDX_W-1:0]      read_idx;
-  reg  [SIT_WAYS*TAG_W-1:0]         read_tag;
-  reg  [SIT_WAYS*MASK_W-1:0]        read_mask;
-  reg  [SIT_WAYS*SIT_PTAG_W-1:0]    read_ptag;
+  wire [SET_W-1:0]                   upd_set = {upd_thread_q, upd_bucket_q};
+  wire [TAG_W-1:0]                   upd_tail = tail_q[upd_thread_q*TAG_W+:TAG_W];
+  wire                               upd_free_here = free_valid && (free_thread == upd_thread_q) &&
+                                                     (free_set_bucket == upd_bucket_q);
+  reg  [SIT_WAYS-1:0]                read_valid;
+  reg  [SIT_WAYS*SQ_IDX_W-1:0]       read_idx;
+  reg  [SIT_WAYS*TAG_W-1:0]          read_tag;
+  reg  [SIT_WAYS*MASK_W-1:0]         read_mask;
+  reg  [SIT_WAYS*SIT_PTAG_W-1:0]     read_ptag;
 
   // A way released in this cycle reads as empty.
   always @(*) begin : p_upd_read
@@ -223,10 +230,10 @@ module nas_sq_sit (
     integer slot;
     for (way = 0; way < SIT_WAYS; way = way + 1) begin
       slot = upd_set * SIT_WAYS + way;
-      read_idx[way*SQ_IDX_W+:SQ_IDX_W] = way_idx_q[slot*SQ_IDX_W+:SQ_IDX_W];
-      read_tag[way*TAG_W+:TAG_W]       = way_tag_q[slot*TAG_W+:TAG_W];
-      read_mask[way*MASK_W+:MASK_W]    = way_mask_q[slot*MASK_W+:MASK_W];
-      read_ptag[way*SIT_PTAG_W+:SIT_PTAG_W] = way_ptag_q[slot*SIT_PTAG_W+:SIT_PTAG_W];
+      read_idx[way*SQ_IDX_W+:SQ_IDX_W]       = way_idx_q[slot*SQ_IDX_W+:SQ_IDX_W];
+      read_tag[way*TAG_W+:TAG_W]             = way_tag_q[slot*TAG_W+:TAG_W];
+      read_mask[way*MASK_W+:MASK_W]          = way_mask_q[slot*MASK_W+:MASK_W];
+      read_ptag[way*SIT_PTAG_W+:SIT_PTAG_W]  = way_ptag_q[slot*SIT_PTAG_W+:SIT_PTAG_W];
       read_valid[way] = way_valid_q[slot] &&
           !(upd_free_here && (read_idx[way*SQ_IDX_W+:SQ_IDX_W] == free_idx)) &&
           tag_older(read_tag[way*TAG_W+:TAG_W], upd_tail);
@@ -236,92 +243,96 @@ module nas_sq_sit (
   // ===========================================================================
   // Order the store against the bucket
   // ===========================================================================
-  // The younger valid way is A and the other B. The table keeps the two
-  // youngest stores, and a store that is older than every way it would sit
-  // beside enters a free way only when it is younger than the floor, the
-  // youngest store of the thread ever evicted or refused. Every resolved
-  // store of a bucket outside its ways is then older than both ways, even
-  // after a flush has emptied a way.
-  reg  [NAS_THREADS-1:0]            floor_valid_q;
-  reg  [NAS_THREADS*TAG_W-1:0]      floor_tag_q;
+  // Valid ways are in age order, the lower way younger, but not packed: a
+  // flush clears the youngest ways and leaves free ways below valid ones. The
+  // update writes its bucket back packed, with the store at its age position
+  // and the valid ways moved down past the free ones.
+  //
+  // A store younger than some valid way always enters, and a full bucket
+  // then evicts its oldest way. A store older than every valid way is
+  // refused by a full bucket, and enters a free way only when it is younger
+  // than the floor, the youngest store of the thread evicted or refused while
+  // that store is undrained. Every resolved store of a bucket outside its
+  // ways is then older than every way, also after a flush or drain has
+  // emptied ways.
+  reg  [NAS_THREADS-1:0]             floor_valid_q;
+  reg  [NAS_THREADS*TAG_W-1:0]       floor_tag_q;
 
-  wire                              a_valid = read_valid[0] || read_valid[1];
-  wire                              b_valid = read_valid[0] && read_valid[1];
-  wire [SQ_IDX_W-1:0]               a_idx   = read_valid[0] ? read_idx[0+:SQ_IDX_W] :
-                                                              read_idx[SQ_IDX_W+:SQ_IDX_W];
-  wire [TAG_W-1:0]                  a_tag   = read_valid[0] ? read_tag[0+:TAG_W] :
-                                                              read_tag[TAG_W+:TAG_W];
-  wire [MASK_W-1:0]                 a_mask  = read_valid[0] ? read_mask[0+:MASK_W] :
-                                                              read_mask[MASK_W+:MASK_W];
-  wire [SQ_IDX_W-1:0]               b_idx   = read_idx[SQ_IDX_W+:SQ_IDX_W];
-  wire [TAG_W-1:0]                  b_tag   = read_tag[TAG_W+:TAG_W];
-  wire [MASK_W-1:0]                 b_mask  = read_mask[MASK_W+:MASK_W];
-  wire [SIT_PTAG_W-1:0]             a_ptag  = read_valid[0] ? read_ptag[0+:SIT_PTAG_W] :
-                                                              read_ptag[SIT_PTAG_W+:SIT_PTAG_W];
-  wire [SIT_PTAG_W-1:0]             b_ptag  = read_ptag[SIT_PTAG_W+:SIT_PTAG_W];
+  wire                               upd_floor_valid = floor_valid_q[upd_thread_q];
+  wire [TAG_W-1:0]                   upd_floor_tag   = floor_tag_q[upd_thread_q*TAG_W+:TAG_W];
 
-  wire                              upd_floor_valid = floor_valid_q[upd_thread_q];
-  wire [TAG_W-1:0]                  upd_floor_tag   = floor_tag_q[upd_thread_q*TAG_W+:TAG_W];
+  reg  [SIT_WAYS-1:0]                way_older;
+  reg  [SIT_WAYS*WAY_CNT_W-1:0]      way_rank;
+  reg  [WAY_CNT_W-1:0]               store_pos;
 
-  wire                              above_a  = tag_older(a_tag, upd_tag_q);
-  wire                              above_b  = tag_older(b_tag, upd_tag_q);
-  wire                              floor_ok = !upd_floor_valid || tag_older(upd_floor_tag, upd_tag_q);
-
-  // outcome of the update
-  localparam [1:0] FROM_STORE = 2'd0;
-  localparam [1:0] FROM_A     = 2'd1;
-  localparam [1:0] FROM_B     = 2'd2;
-
-  reg                               new_valid0;
-  reg                               new_valid1;
-  reg  [1:0]                        new_from0;
-  reg  [1:0]                        new_from1;
-  reg                               evict_b;
-  reg                               refuse;
-
-  always @(*) begin
-    new_valid0 = 1'b1;
-    new_valid1 = 1'b1;
-    new_from0  = FROM_A;
-    new_from1  = FROM_STORE;
-    evict_b    = 1'b0;
-    refuse     = 1'b0;
-    if (!a_valid) begin
-      new_from0  = FROM_STORE;
-      new_valid0 = floor_ok;
-      new_valid1 = 1'b0;
-      refuse     = !floor_ok;
-    end else if (above_a) begin
-      new_from0 = FROM_STORE;
-      new_from1 = FROM_A;
-      evict_b   = b_valid;
-    end else if (b_valid) begin
-      new_from1 = above_b ? FROM_STORE : FROM_B;
-      evict_b   = above_b;
-      refuse    = !above_b;
-    end else begin
-      new_valid1 = floor_ok;
-      refuse     = !floor_ok;
+  // age compares and positions
+  always @(*) begin : p_order
+    integer way;
+    reg [WAY_CNT_W-1:0] count;
+    count     = {WAY_CNT_W{1'b0}};
+    store_pos = {WAY_CNT_W{1'b0}};
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      way_older[way] = read_valid[way] && tag_older(read_tag[way*TAG_W+:TAG_W], upd_tag_q);
+      way_rank[way*WAY_CNT_W+:WAY_CNT_W] = count;
+      count = count + {{(WAY_CNT_W - 1) {1'b0}}, read_valid[way]};
+      store_pos = store_pos + {{(WAY_CNT_W - 1) {1'b0}}, read_valid[way] && !way_older[way]};
     end
   end
 
+  // outcome of the update
+  wire                               any_older    = |way_older;
+  wire                               bucket_full  = &read_valid;
+  wire                               floor_ok     = !upd_floor_valid ||
+                                                    tag_older(upd_floor_tag, upd_tag_q);
+  wire                               store_enter  = any_older || (!bucket_full && floor_ok);
+  wire                               evict        = any_older && bucket_full;
+  wire                               refuse_order = !any_older && bucket_full;
+  wire                               refuse_floor = !any_older && !bucket_full && !floor_ok;
+
   // way contents after the update
-  wire [SQ_IDX_W-1:0]               new_idx0  = (new_from0 == FROM_STORE) ? upd_idx_q : a_idx;
-  wire [TAG_W-1:0]                  new_tag0  = (new_from0 == FROM_STORE) ? upd_tag_q : a_tag;
-  wire [MASK_W-1:0]                 new_mask0 = (new_from0 == FROM_STORE) ? upd_mask_q : a_mask;
-  wire [SQ_IDX_W-1:0]               new_idx1  = (new_from1 == FROM_STORE) ? upd_idx_q :
-                                                (new_from1 == FROM_A) ? a_idx : b_idx;
-  wire [TAG_W-1:0]                  new_tag1  = (new_from1 == FROM_STORE) ? upd_tag_q :
-                                                (new_from1 == FROM_A) ? a_tag : b_tag;
-  wire [MASK_W-1:0]                 new_mask1 = (new_from1 == FROM_STORE) ? upd_mask_q :
-                                                (new_from1 == FROM_A) ? a_mask : b_mask;
-  wire [SIT_PTAG_W-1:0]             new_ptag0 = (new_from0 == FROM_STORE) ? upd_ptag_q : a_ptag;
-  wire [SIT_PTAG_W-1:0]             new_ptag1 = (new_from1 == FROM_STORE) ? upd_ptag_q :
-                                                (new_from1 == FROM_A) ? a_ptag : b_ptag;
+  reg  [SIT_WAYS-1:0]                new_valid;
+  reg  [SIT_WAYS*SQ_IDX_W-1:0]       new_idx;
+  reg  [SIT_WAYS*TAG_W-1:0]          new_tag;
+  reg  [SIT_WAYS*MASK_W-1:0]         new_mask;
+  reg  [SIT_WAYS*SIT_PTAG_W-1:0]     new_ptag;
+
+  // A way moves to its rank among the valid ways, one further when the store
+  // enters ahead of it. Only the ways at or above one position below can land
+  // on a position.
+  always @(*) begin : p_place
+    integer             position;
+    integer             way;
+    reg                 take;
+    reg [WAY_CNT_W-1:0] dest;
+    for (position = 0; position < SIT_WAYS; position = position + 1) begin
+      take = store_enter && (store_pos == position[WAY_CNT_W-1:0]);
+      new_valid[position] = take;
+      new_idx[position*SQ_IDX_W+:SQ_IDX_W]      = {SQ_IDX_W{take}} & upd_idx_q;
+      new_tag[position*TAG_W+:TAG_W]            = {TAG_W{take}} & upd_tag_q;
+      new_mask[position*MASK_W+:MASK_W]         = {MASK_W{take}} & upd_mask_q;
+      new_ptag[position*SIT_PTAG_W+:SIT_PTAG_W] = {SIT_PTAG_W{take}} & upd_ptag_q;
+      for (way = 0; way < SIT_WAYS; way = way + 1) begin
+        if (way + 1 >= position) begin
+          dest = way_rank[way*WAY_CNT_W+:WAY_CNT_W] +
+              {{(WAY_CNT_W - 1) {1'b0}}, store_enter && way_older[way]};
+          take = read_valid[way] && (dest == position[WAY_CNT_W-1:0]);
+          new_valid[position] = new_valid[position] || take;
+          new_idx[position*SQ_IDX_W+:SQ_IDX_W] = new_idx[position*SQ_IDX_W+:SQ_IDX_W] |
+              ({SQ_IDX_W{take}} & read_idx[way*SQ_IDX_W+:SQ_IDX_W]);
+          new_tag[position*TAG_W+:TAG_W] = new_tag[position*TAG_W+:TAG_W] |
+              ({TAG_W{take}} & read_tag[way*TAG_W+:TAG_W]);
+          new_mask[position*MASK_W+:MASK_W] = new_mask[position*MASK_W+:MASK_W] |
+              ({MASK_W{take}} & read_mask[way*MASK_W+:MASK_W]);
+          new_ptag[position*SIT_PTAG_W+:SIT_PTAG_W] = new_ptag[position*SIT_PTAG_W+:SIT_PTAG_W] |
+              ({SIT_PTAG_W{take}} & read_ptag[way*SIT_PTAG_W+:SIT_PTAG_W]);
+        end
+      end
+    end
+  end
 
   // the store that leaves the ways or never enters them
-  wire                              floor_set = upd_valid_q && (evict_b || refuse);
-  wire [TAG_W-1:0]                  floor_cand = evict_b ? b_tag : upd_tag_q;
+  wire                               floor_set  = upd_valid_q && (evict || refuse_order || refuse_floor);
+  wire [TAG_W-1:0]                   floor_cand = evict ? read_tag[(SIT_WAYS-1)*TAG_W+:TAG_W] : upd_tag_q;
 
   // ===========================================================================
   // Way registers
@@ -352,7 +363,7 @@ module nas_sq_sit (
             if (!rst_n) begin
               way_valid_q[SLOT] <= 1'b0;
             end else if (write_here) begin
-              way_valid_q[SLOT] <= (way == 0) ? new_valid0 : new_valid1;
+              way_valid_q[SLOT] <= new_valid[way];
             end else if (freed || flushed) begin
               way_valid_q[SLOT] <= 1'b0;
             end
@@ -360,10 +371,10 @@ module nas_sq_sit (
 
           always @(posedge clk) begin
             if (write_here) begin
-              way_idx_q[SLOT*SQ_IDX_W+:SQ_IDX_W] <= (way == 0) ? new_idx0 : new_idx1;
-              way_tag_q[SLOT*TAG_W+:TAG_W]       <= (way == 0) ? new_tag0 : new_tag1;
-              way_mask_q[SLOT*MASK_W+:MASK_W]    <= (way == 0) ? new_mask0 : new_mask1;
-              way_ptag_q[SLOT*SIT_PTAG_W+:SIT_PTAG_W] <= (way == 0) ? new_ptag0 : new_ptag1;
+              way_idx_q[SLOT*SQ_IDX_W+:SQ_IDX_W]      <= new_idx[way*SQ_IDX_W+:SQ_IDX_W];
+              way_tag_q[SLOT*TAG_W+:TAG_W]            <= new_tag[way*TAG_W+:TAG_W];
+              way_mask_q[SLOT*MASK_W+:MASK_W]         <= new_mask[way*MASK_W+:MASK_W];
+              way_ptag_q[SLOT*SIT_PTAG_W+:SIT_PTAG_W] <= new_ptag[way*SIT_PTAG_W+:SIT_PTAG_W];
             end
           end
         end
@@ -380,15 +391,15 @@ module nas_sq_sit (
     for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_floor
       localparam [TID_W-1:0] THREAD_ID = thread;
 
-      wire set_here = floor_set && (upd_thread_q == THREAD_ID);
+      wire             set_here   = floor_set && (upd_thread_q == THREAD_ID);
       wire [TAG_W-1:0] floor_here = floor_tag_q[thread*TAG_W+:TAG_W];
-      wire raise    = !floor_valid_q[thread] || tag_older(floor_here, floor_cand);
-      wire passed   = tag_older(floor_here, alloc_sq_head_tag[thread*TAG_W+:TAG_W]);
+      wire             raise      = !floor_valid_q[thread] || tag_older(floor_here, floor_cand);
+      wire             passed     = tag_older(floor_here, alloc_sq_head_tag[thread*TAG_W+:TAG_W]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          floor_valid_q[thread]               <= 1'b0;
-          floor_tag_q[thread*TAG_W+:TAG_W]    <= {TAG_W{1'b0}};
+          floor_valid_q[thread]            <= 1'b0;
+          floor_tag_q[thread*TAG_W+:TAG_W] <= {TAG_W{1'b0}};
         end else if (set_here) begin
           floor_valid_q[thread] <= 1'b1;
           if (raise) begin
@@ -441,10 +452,10 @@ module nas_sq_sit (
         end
       end
 
-      assign sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS]                   = valid_c2_q;
-      assign sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]   = idx_c2_q;
-      assign sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]         = tag_c2_q;
-      assign sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]      = mask_c2_q;
+      assign sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS]                      = valid_c2_q;
+      assign sq_sit_idx_c2[pipe*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W]      = idx_c2_q;
+      assign sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]            = tag_c2_q;
+      assign sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]         = mask_c2_q;
       assign sq_sit_ptag_c2[pipe*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W] = ptag_c2_q;
     end
   endgenerate
@@ -455,6 +466,8 @@ module nas_sq_sit (
   assign sit_way_valid = way_valid_q;
   assign sit_way_idx   = way_idx_q;
   assign sit_way_tag   = way_tag_q;
+  assign sit_way_mask  = way_mask_q;
+  assign sit_way_ptag  = way_ptag_q;
   assign sit_upd_valid = upd_valid_q;
   assign sit_upd_idx   = upd_idx_q;
 

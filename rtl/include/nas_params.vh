@@ -93,9 +93,9 @@ localparam REPLAY_CNT_W     = 2;
 // -----------------------------------------------------------------------------
 // Store index table
 // -----------------------------------------------------------------------------
-localparam SIT_BUCKETS      = 64;
-localparam SIT_IDX_W        = 6;
-localparam SIT_WAYS         = 2;
+localparam SIT_BUCKETS      = 32;
+localparam SIT_IDX_W        = 5;
+localparam SIT_WAYS         = 4;
 
 // partial word tag, word-address bits above the table bucket
 localparam SIT_PTAG_W       = 6;
