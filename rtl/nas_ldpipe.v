@@ -420,6 +420,14 @@ module nas_ldpipe (
   assign c2_way_ok[0] = c2_way_live[0] && !c2_fp_span[c2_way_idx0];
   assign c2_way_ok[1] = c2_way_live[1] && !c2_fp_span[c2_way_idx1];
 
+  // ways past the second are not read
+  generate
+    if (SIT_WAYS > 2) begin : g_way_unread
+      assign c2_way_live[SIT_WAYS-1:2] = {(SIT_WAYS - 2) {1'b0}};
+      assign c2_way_ok[SIT_WAYS-1:2]   = {(SIT_WAYS - 2) {1'b0}};
+    end
+  endgenerate
+
   assign c2_hint_any = |c2_way_ok;
   assign c2_hint_idx = c2_way_ok[0] ? c2_way_idx0 : c2_way_idx1;
   assign c2_hint_tag = c2_way_ok[0] ? c2_way_tag0 : c2_way_tag1;
