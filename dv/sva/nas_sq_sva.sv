@@ -1049,15 +1049,25 @@ bind nas_sq nas_sq_searched_sva u_searched_sva (.*);
 module nas_sq_sit_sva (
     clk,
     rst_n,
+    alloc_sq_wr_d0,
+    alloc_sq_idx_d0,
     entry_valid,
     entry_thread,
     entry_tag,
     entry_bucket,
-    entry_resolved,
+    entry_addr,
+    entry_mask,
+    entry_trap,
     amo_sq_atomic,
+    sq_flush_kill,
+    addr_wr_a2,
+    addr_wr_idx_a2,
+    addr_trap_a2,
     sit_way_valid,
     sit_way_idx,
     sit_way_tag,
+    sit_way_mask,
+    sit_way_ptag,
     sit_upd_valid,
     sit_upd_idx
 );
@@ -1068,15 +1078,25 @@ module nas_sq_sit_sva (
 
   input logic                                  clk;
   input logic                                  rst_n;
+  input logic [DISP_SLOTS-1:0]                 alloc_sq_wr_d0;
+  input logic [DISP_SLOTS*SQ_IDX_W-1:0]        alloc_sq_idx_d0;
   input logic [SQ_ENTRIES-1:0]                 entry_valid;
   input logic [SQ_ENTRIES*TID_W-1:0]           entry_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]           entry_tag;
   input logic [SQ_ENTRIES*FILTER_IDX_W-1:0]    entry_bucket;
-  input logic [SQ_ENTRIES-1:0]                 entry_resolved;
+  input logic [SQ_ENTRIES*WORD_ADDR_W-1:0]     entry_addr;
+  input logic [SQ_ENTRIES*MASK_W-1:0]          entry_mask;
+  input logic [SQ_ENTRIES-1:0]                 entry_trap;
   input logic [SQ_ENTRIES-1:0]                 amo_sq_atomic;
+  input logic [SQ_ENTRIES-1:0]                 sq_flush_kill;
+  input logic                                  addr_wr_a2;
+  input logic [SQ_IDX_W-1:0]                   addr_wr_idx_a2;
+  input logic                                  addr_trap_a2;
   input logic [SLOTS-1:0]                      sit_way_valid;
   input logic [SLOTS*SQ_IDX_W-1:0]             sit_way_idx;
   input logic [SLOTS*TAG_W-1:0]                sit_way_tag;
+  input logic [SLOTS*MASK_W-1:0]               sit_way_mask;
+  input logic [SLOTS*SIT_PTAG_W-1:0]           sit_way_ptag;
   input logic                                  sit_upd_valid;
   input logic [SQ_IDX_W-1:0]                   sit_upd_idx;
 
@@ -1086,28 +1106,67 @@ module nas_sq_sit_sva (
     return diff[TAG_W-1];
   endfunction
 
+  // table set of a store: its thread and the fold of its filter bucket
+  function automatic int set_of(input logic [TID_W-1:0] thread, input logic [FILTER_IDX_W-1:0] bucket);
+    logic [SIT_IDX_W-1:0] folded;
+    folded = '0;
+    for (int bit_pos = 0; bit_pos < FILTER_IDX_W; bit_pos++) begin
+      folded[bit_pos%SIT_IDX_W] ^= bucket[bit_pos];
+    end
+    return int'(thread) * SIT_BUCKETS + int'(folded);
+  endfunction
+
   // ===========================================================================
-  // Every resolved store outside the ways is older than both
+  // Entries with an address
+  // ===========================================================================
+  // An entry holds an address from its address write without a trap until it
+  // is given again. A way may still name a store that a flush removed in the
+  // cycle before, until the rolled-back tail clears it.
+  logic [SQ_ENTRIES-1:0]       has_addr;
+  logic [SQ_ENTRIES-1:0]       killed_p1;
+  logic [SQ_ENTRIES*TAG_W-1:0] killed_tag_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_addr      <= '0;
+      killed_p1     <= '0;
+      killed_tag_p1 <= '0;
+    end else begin
+      for (int e = 0; e < SQ_ENTRIES; e++) begin
+        logic given;
+        given = 1'b0;
+        for (int slot = 0; slot < DISP_SLOTS; slot++) begin
+          if (alloc_sq_wr_d0[slot] && alloc_sq_idx_d0[slot*SQ_IDX_W+:SQ_IDX_W] == SQ_IDX_W'(e)) given = 1'b1;
+        end
+        if (given) begin
+          has_addr[e] <= 1'b0;
+        end else if (addr_wr_a2 && addr_wr_idx_a2 == SQ_IDX_W'(e) && !addr_trap_a2) begin
+          has_addr[e] <= 1'b1;
+        end
+      end
+      killed_p1     <= sq_flush_kill;
+      killed_tag_p1 <= entry_tag;
+    end
+  end
+
+  // ===========================================================================
+  // Every store of a bucket outside its ways is older than each way
   // ===========================================================================
   // A store whose update is still registered is not in the table yet.
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_entry
-    logic [TAG_W-1:0]        tag;
-    logic [FILTER_IDX_W-1:0] filter_bucket;
-    logic [SIT_IDX_W-1:0]    sit_bucket;
-    int                      base;
-    logic                    counted;
-    logic                    in_way;
-    logic                    below;
+    logic [TAG_W-1:0] tag;
+    int               base;
+    logic             counted;
+    logic             in_way;
+    logic             below;
 
     always_comb begin
-      tag           = entry_tag[e*TAG_W+:TAG_W];
-      filter_bucket = entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W];
-      sit_bucket    = filter_bucket[SIT_IDX_W-1:0] ^ SIT_IDX_W'(filter_bucket[FILTER_IDX_W-1]);
-      base          = (int'(entry_thread[e*TID_W+:TID_W]) * SIT_BUCKETS + int'(sit_bucket)) * SIT_WAYS;
-      counted       = entry_valid[e] && entry_resolved[e] && !amo_sq_atomic[e] &&
-                      !(sit_upd_valid && (sit_upd_idx == SQ_IDX_W'(e)));
-      in_way        = 1'b0;
-      below         = 1'b1;
+      tag     = entry_tag[e*TAG_W+:TAG_W];
+      base    = set_of(entry_thread[e*TID_W+:TID_W], entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W]) * SIT_WAYS;
+      counted = entry_valid[e] && has_addr[e] && !entry_trap[e] && !amo_sq_atomic[e] &&
+                !(sit_upd_valid && (sit_upd_idx == SQ_IDX_W'(e)));
+      in_way  = 1'b0;
+      below   = 1'b1;
       for (int w = 0; w < SIT_WAYS; w++) begin
         if (sit_way_valid[base+w]) begin
           if ((sit_way_idx[(base+w)*SQ_IDX_W+:SQ_IDX_W] == SQ_IDX_W'(e)) &&
@@ -1125,14 +1184,59 @@ module nas_sq_sit_sva (
   end
 
   // ===========================================================================
-  // Way 0 holds the younger store
+  // Ways of each bucket
   // ===========================================================================
+  // The lower of two valid ways holds the younger store, and no two valid
+  // ways name one entry. The valid ways need not be packed.
   for (genvar set = 0; set < SETS; set++) begin : g_set
-    a_way_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     sit_way_valid[set*SIT_WAYS] && sit_way_valid[set*SIT_WAYS+1] |->
-                     tag_older(sit_way_tag[(set*SIT_WAYS+1)*TAG_W+:TAG_W],
-                               sit_way_tag[set*SIT_WAYS*TAG_W+:TAG_W]));
+    for (genvar i = 0; i < SIT_WAYS; i++) begin : g_lower
+      for (genvar j = i + 1; j < SIT_WAYS; j++) begin : g_upper
+        localparam int SLOT_I = set * SIT_WAYS + i;
+        localparam int SLOT_J = set * SIT_WAYS + j;
+
+        a_way_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         sit_way_valid[SLOT_I] && sit_way_valid[SLOT_J] |->
+                         tag_older(sit_way_tag[SLOT_J*TAG_W+:TAG_W], sit_way_tag[SLOT_I*TAG_W+:TAG_W]));
+
+        a_way_unique :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         sit_way_valid[SLOT_I] && sit_way_valid[SLOT_J] |->
+                         sit_way_idx[SLOT_I*SQ_IDX_W+:SQ_IDX_W] != sit_way_idx[SLOT_J*SQ_IDX_W+:SQ_IDX_W]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Each valid way names its own store
+  // ===========================================================================
+  // The named entry is a live plain store of the way's thread and bucket with
+  // an address, and holds the way's tag, byte mask and partial word tag.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    localparam int SET = slot / SIT_WAYS;
+
+    logic [SQ_IDX_W-1:0] idx;
+    logic [TAG_W-1:0]    tag;
+    logic                flushed;
+    logic                named;
+
+    always_comb begin
+      idx     = sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W];
+      tag     = sit_way_tag[slot*TAG_W+:TAG_W];
+      flushed = (int'(idx) < SQ_ENTRIES) && killed_p1[idx] &&
+                (killed_tag_p1[int'(idx)*TAG_W+:TAG_W] == tag);
+      named   = (int'(idx) < SQ_ENTRIES) && entry_valid[idx] && has_addr[idx] &&
+                !entry_trap[idx] && !amo_sq_atomic[idx] &&
+                (entry_tag[int'(idx)*TAG_W+:TAG_W] == tag) &&
+                (set_of(entry_thread[int'(idx)*TID_W+:TID_W],
+                        entry_bucket[int'(idx)*FILTER_IDX_W+:FILTER_IDX_W]) == SET) &&
+                (entry_mask[int'(idx)*MASK_W+:MASK_W] == sit_way_mask[slot*MASK_W+:MASK_W]) &&
+                (entry_addr[int'(idx)*WORD_ADDR_W+SIT_PTAG_LSB+:SIT_PTAG_W] ==
+                 sit_way_ptag[slot*SIT_PTAG_W+:SIT_PTAG_W]);
+    end
+
+    a_way_names_store :
+    assert property (@(posedge clk) disable iff (!rst_n) sit_way_valid[slot] |-> named || flushed);
   end
 
 endmodule

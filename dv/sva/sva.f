@@ -18,6 +18,7 @@ dv/sva/nas_lq_search_cov.sv
 dv/sva/nas_lq_coh_cov.sv
 dv/sva/nas_alloc_room_cov.sv
 dv/sva/nas_sq_cov.sv
+dv/sva/nas_sq_sit_cov.sv
 dv/sva/nas_sq_operand_cov.sv
 dv/sva/nas_sq_drain_cov.sv
 dv/sva/nas_amo_exec_cov.sv
