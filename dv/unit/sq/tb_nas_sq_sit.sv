@@ -11,45 +11,48 @@ module tb_nas_sq_sit;
   localparam integer SETS      = NAS_THREADS * SIT_BUCKETS;
   localparam integer SLOTS     = SETS * SIT_WAYS;
   localparam integer MAX_LIVE  = 36;
+  localparam integer TAG_SPAN2 = 1 << TAG_W;
 
   // ===========================================================================
   // Clock, reset and DUT nets
   // ===========================================================================
-  logic                                 clk;
-  logic                                 rst_n;
+  logic                                    clk;
+  logic                                    rst_n;
 
-  logic [DISP_SLOTS*TID_W-1:0]          disp_thread;
-  logic [DISP_SLOTS-1:0]                alloc_sq_wr_d0;
-  logic [DISP_SLOTS*TAG_W-1:0]          alloc_store_tag_d0;
-  logic                                 alloc_flush_f1;
-  logic [TID_W-1:0]                     alloc_flush_thread_f1;
-  logic [NAS_THREADS*TAG_W-1:0]         alloc_sq_head_tag;
-  logic [SQ_ENTRIES-1:0]                sq_flush_kill;
-  logic                                 upd_valid_a2;
-  logic [TID_W-1:0]                     upd_thread_a2;
-  logic [SQ_IDX_W-1:0]                  upd_idx_a2;
-  logic [TAG_W-1:0]                     upd_tag_a2;
-  logic [FILTER_IDX_W-1:0]              upd_bucket_a2;
-  logic [MASK_W-1:0]                    upd_mask_a2;
-  logic [SIT_PTAG_W-1:0]                upd_ptag_a2;
-  logic                                 free_valid;
-  logic [TID_W-1:0]                     free_thread;
-  logic [SQ_IDX_W-1:0]                  free_idx;
-  logic [FILTER_IDX_W-1:0]              free_bucket;
-  logic [LD_PIPES-1:0]                  ldp_filt_rd_c1;
-  logic [LD_PIPES*TID_W-1:0]            ldp_filt_thread_c1;
-  logic [LD_PIPES*WORD_ADDR_W-1:0]      ldp_filt_addr_c1;
+  logic [DISP_SLOTS*TID_W-1:0]             disp_thread;
+  logic [DISP_SLOTS-1:0]                   alloc_sq_wr_d0;
+  logic [DISP_SLOTS*TAG_W-1:0]             alloc_store_tag_d0;
+  logic                                    alloc_flush_f1;
+  logic [TID_W-1:0]                        alloc_flush_thread_f1;
+  logic [NAS_THREADS*TAG_W-1:0]            alloc_sq_head_tag;
+  logic [SQ_ENTRIES-1:0]                   sq_flush_kill;
+  logic                                    upd_valid_a2;
+  logic [TID_W-1:0]                        upd_thread_a2;
+  logic [SQ_IDX_W-1:0]                     upd_idx_a2;
+  logic [TAG_W-1:0]                        upd_tag_a2;
+  logic [FILTER_IDX_W-1:0]                 upd_bucket_a2;
+  logic [MASK_W-1:0]                       upd_mask_a2;
+  logic [SIT_PTAG_W-1:0]                   upd_ptag_a2;
+  logic                                    free_valid;
+  logic [TID_W-1:0]                        free_thread;
+  logic [SQ_IDX_W-1:0]                     free_idx;
+  logic [FILTER_IDX_W-1:0]                 free_bucket;
+  logic [LD_PIPES-1:0]                     ldp_filt_rd_c1;
+  logic [LD_PIPES*TID_W-1:0]               ldp_filt_thread_c1;
+  logic [LD_PIPES*WORD_ADDR_W-1:0]         ldp_filt_addr_c1;
 
-  wire  [LD_PIPES*SIT_WAYS-1:0]         sq_sit_valid_c2;
-  wire  [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0] sq_sit_idx_c2;
-  wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]   sq_sit_tag_c2;
-  wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0]  sq_sit_mask_c2;
+  wire  [LD_PIPES*SIT_WAYS-1:0]            sq_sit_valid_c2;
+  wire  [LD_PIPES*SIT_WAYS*SQ_IDX_W-1:0]   sq_sit_idx_c2;
+  wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]      sq_sit_tag_c2;
+  wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0]     sq_sit_mask_c2;
   wire  [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
-  wire  [SLOTS-1:0]                     sit_way_valid;
-  wire  [SLOTS*SQ_IDX_W-1:0]            sit_way_idx;
-  wire  [SLOTS*TAG_W-1:0]               sit_way_tag;
-  wire                                  sit_upd_valid;
-  wire  [SQ_IDX_W-1:0]                  sit_upd_idx;
+  wire  [SLOTS-1:0]                        sit_way_valid;
+  wire  [SLOTS*SQ_IDX_W-1:0]               sit_way_idx;
+  wire  [SLOTS*TAG_W-1:0]                  sit_way_tag;
+  wire  [SLOTS*MASK_W-1:0]                 sit_way_mask;
+  wire  [SLOTS*SIT_PTAG_W-1:0]             sit_way_ptag;
+  wire                                     sit_upd_valid;
+  wire  [SQ_IDX_W-1:0]                     sit_upd_idx;
 
   nas_sq_sit dut (
       .clk                  (clk),
@@ -83,6 +86,8 @@ module tb_nas_sq_sit;
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),
+      .sit_way_mask         (sit_way_mask),
+      .sit_way_ptag         (sit_way_ptag),
       .sit_upd_valid        (sit_upd_valid),
       .sit_upd_idx          (sit_upd_idx)
   );
@@ -95,6 +100,7 @@ module tb_nas_sq_sit;
   // ===========================================================================
   string  test_name;
   int     seed;
+  bit     directed;         // the test drives its own sequence
   int     run_cycles;
   int     thread_mask;      // threads that dispatch
   int     alloc_pct;        // chance of a store per slot and cycle
@@ -103,12 +109,13 @@ module tb_nas_sq_sit;
   int     drain_pct;        // chance of a drain ack per cycle
   int     flush_pct;        // chance of a flush per cycle
   int     word_count;       // distinct words per thread
+  int     shared_words;     // of these, how many share one table bucket
   bit     same_words;       // both threads use the same words
   int     entry_window;     // entries the allocator picks from, lowest first
-  bit     strict;           // the ways are exactly the two youngest stores
+  bit     strict;           // the ways are exactly the youngest stores
 
   // ===========================================================================
-  // Reference model
+  // Stores of the stimulus
   // ===========================================================================
   typedef struct {
     int                     seq;
@@ -119,10 +126,10 @@ module tb_nas_sq_sit;
   } store_t;
 
   typedef struct {
-    int          thread;
-    int          idx;
+    int               thread;
+    int               idx;
     logic [TAG_W-1:0] tag;
-    int          cycle;
+    int               cycle;
   } killed_t;
 
   store_t                 live      [NAS_THREADS][$];
@@ -130,6 +137,7 @@ module tb_nas_sq_sit;
   int                     head_seq  [NAS_THREADS];
   bit                     busy      [SQ_ENTRIES];
   bit                     held      [SQ_ENTRIES];
+  bit                     reserved  [SQ_ENTRIES];
   killed_t                killed    [$];
   logic [WORD_ADDR_W-1:0] words     [NAS_THREADS][$];
   int                     cycle;
@@ -137,15 +145,12 @@ module tb_nas_sq_sit;
   int                     errors;
   bit                     flushed_once;
 
-  // read port expectations, one cycle later
-  bit                     read_due  [LD_PIPES];
-  logic [SIT_WAYS-1:0]    read_valid[LD_PIPES];
-  logic [SIT_WAYS*SQ_IDX_W-1:0] read_idx[LD_PIPES];
-  logic [SIT_WAYS*TAG_W-1:0] read_tag[LD_PIPES];
-
-  // coverage
+  // counts of the run
   int n_alloc, n_update, n_free, n_flush, n_kill, n_b2b, n_flush_update, n_reuse;
-  int n_evict_seen, n_wrap, n_reads, n_read_hits, n_two_ways, n_out_of_order;
+  int n_wrap, n_reads, n_read_hits, n_out_of_order, n_full_seen;
+  int n_insert[SIT_WAYS];
+  int n_evict, n_refuse_order, n_refuse_floor, n_floor_pass, n_floor_drop;
+  int n_ptag_mixed;
 
   function automatic logic [TAG_W-1:0] tag_of(int seq);
     return TAG_W'(seq);
@@ -157,21 +162,41 @@ module tb_nas_sq_sit;
     return diff[TAG_W-1];
   endfunction
 
+  function automatic logic [SIT_PTAG_W-1:0] ptag_of(logic [WORD_ADDR_W-1:0] word);
+    return word[SIT_PTAG_LSB+:SIT_PTAG_W];
+  endfunction
+
   // filter hash of a word, then the table's fold
   function automatic logic [FILTER_IDX_W-1:0] filter_hash(logic [WORD_ADDR_W-1:0] word);
     logic [FILTER_IDX_W-1:0] bucket;
     bucket = '0;
     for (int bit_pos = 0; bit_pos < WORD_ADDR_W; bit_pos++) begin
-      bucket[bit_pos % FILTER_IDX_W] ^= word[bit_pos];
+      bucket[bit_pos%FILTER_IDX_W] ^= word[bit_pos];
     end
     return bucket;
   endfunction
 
+  function automatic logic [SIT_IDX_W-1:0] table_fold(logic [FILTER_IDX_W-1:0] bucket);
+    logic [SIT_IDX_W-1:0] folded;
+    folded = '0;
+    for (int bit_pos = 0; bit_pos < FILTER_IDX_W; bit_pos++) begin
+      folded[bit_pos%SIT_IDX_W] ^= bucket[bit_pos];
+    end
+    return folded;
+  endfunction
+
   function automatic int set_of(int thread, logic [WORD_ADDR_W-1:0] word);
-    logic [FILTER_IDX_W-1:0] bucket;
-    bucket = filter_hash(word);
-    return thread * SIT_BUCKETS +
-           int'(bucket[SIT_IDX_W-1:0] ^ SIT_IDX_W'(bucket[FILTER_IDX_W-1]));
+    return thread * SIT_BUCKETS + int'(table_fold(filter_hash(word)));
+  endfunction
+
+  // A word of the given table bucket: bits 0 up fold into table bits 0 up,
+  // so the low bits of a random word are set to reach the bucket.
+  function automatic logic [WORD_ADDR_W-1:0] word_in_bucket(logic [WORD_ADDR_W-1:0] word,
+                                                           logic [SIT_IDX_W-1:0] bucket);
+    logic [SIT_IDX_W-1:0] now;
+    now = table_fold(filter_hash(word));
+    word[SIT_IDX_W-1:0] = word[SIT_IDX_W-1:0] ^ (now ^ bucket);
+    return word;
   endfunction
 
   task automatic fail(string what);
@@ -184,7 +209,236 @@ module tb_nas_sq_sit;
   endtask
 
   // ===========================================================================
-  // Checks against the table
+  // Reference model of the table
+  // ===========================================================================
+  // The model keeps program-order numbers instead of tags, so it never
+  // compares across a wrap, and holds each bucket as an age-ordered list. It
+  // steps once a cycle from the inputs driven for the next edge.
+  typedef struct {
+    bit                    valid;
+    int                    seq;
+    int                    idx;
+    logic [MASK_W-1:0]     mask;
+    logic [SIT_PTAG_W-1:0] ptag;
+  } way_t;
+
+  way_t m_way      [SETS][SIT_WAYS];
+  way_t m_read     [LD_PIPES][SIT_WAYS];
+  bit   m_floor_valid[NAS_THREADS];
+  int   m_floor_seq  [NAS_THREADS];
+  int   m_tail       [NAS_THREADS];
+
+  // registered update
+  bit                    mu_valid;
+  int                    mu_thread;
+  int                    mu_seq;
+  int                    mu_idx;
+  int                    mu_set;
+  logic [MASK_W-1:0]     mu_mask;
+  logic [SIT_PTAG_W-1:0] mu_ptag;
+
+  // inputs of the cycle, as the model sees them
+  bit                    in_free;
+  int                    in_free_thread;
+  int                    in_free_idx;
+  int                    in_free_set;
+  bit                    in_upd;
+  int                    in_upd_thread;
+  int                    in_upd_seq;
+  int                    in_upd_idx;
+  int                    in_upd_set;
+  logic [MASK_W-1:0]     in_upd_mask;
+  logic [SIT_PTAG_W-1:0] in_upd_ptag;
+  bit                    in_read [LD_PIPES];
+  int                    in_read_set[LD_PIPES];
+
+  task automatic model_reset();
+    way_t empty;
+    empty.valid = 1'b0;
+    empty.seq   = 0;
+    empty.idx   = 0;
+    empty.mask  = '0;
+    empty.ptag  = '0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int w = 0; w < SIT_WAYS; w++) m_way[set][w] = empty;
+    end
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = empty;
+    end
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      m_floor_valid[t] = 1'b0;
+      m_floor_seq[t]   = 0;
+      m_tail[t]        = 0;
+    end
+    mu_valid = 1'b0;
+  endtask
+
+  function automatic bit model_freed(int set, way_t way);
+    return in_free && (in_free_set == set) && (in_free_idx == way.idx);
+  endfunction
+
+  task automatic floor_raise(int thread, int seq);
+    if (!m_floor_valid[thread] || m_floor_seq[thread] < seq) m_floor_seq[thread] = seq;
+    m_floor_valid[thread] = 1'b1;
+  endtask
+
+  task automatic model_step();
+    way_t next[SETS][SIT_WAYS];
+    bit   floor_set[NAS_THREADS];
+
+    for (int t = 0; t < NAS_THREADS; t++) floor_set[t] = 1'b0;
+
+    // reads see the table before this edge
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      if (in_read[pipe]) begin
+        for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = m_way[in_read_set[pipe]][w];
+      end
+    end
+
+    // releases by drain and flush
+    for (int set = 0; set < SETS; set++) begin
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        next[set][w] = m_way[set][w];
+        if (m_way[set][w].valid &&
+            (model_freed(set, m_way[set][w]) || m_way[set][w].seq >= m_tail[set / SIT_BUCKETS])) begin
+          next[set][w].valid = 1'b0;
+        end
+      end
+    end
+
+    // update: the age-ordered list of the bucket's ways, the store placed
+    // by the rules, the list written back from way 0
+    if (mu_valid) begin
+      way_t list[$];
+      way_t store;
+      bit   older_way;
+      int   thread;
+      thread    = mu_thread;
+      older_way = 1'b0;
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        way_t way;
+        way = m_way[mu_set][w];
+        if (way.valid && !model_freed(mu_set, way) && way.seq < m_tail[thread]) begin
+          list.push_back(way);
+          if (way.seq < mu_seq) older_way = 1'b1;
+        end
+      end
+      for (int k = 1; k < list.size(); k++) begin
+        if (!(list[k].seq < list[k-1].seq)) fail($sformatf("model: set %0d ways out of order", mu_set));
+      end
+      if (list.size() == SIT_WAYS) n_full_seen++;
+      store.valid = 1'b1;
+      store.seq   = mu_seq;
+      store.idx   = mu_idx;
+      store.mask  = mu_mask;
+      store.ptag  = mu_ptag;
+      if (older_way) begin
+        int pos;
+        pos = 0;
+        while (pos < list.size() && list[pos].seq > mu_seq) pos++;
+        list.insert(pos, store);
+        n_insert[pos]++;
+        if (list.size() > SIT_WAYS) begin
+          way_t gone;
+          gone = list.pop_back();
+          n_evict++;
+          floor_raise(thread, gone.seq);
+          floor_set[thread] = 1'b1;
+        end
+      end else if (list.size() == SIT_WAYS) begin
+        n_refuse_order++;
+        floor_raise(thread, mu_seq);
+        floor_set[thread] = 1'b1;
+      end else if (!m_floor_valid[thread] || m_floor_seq[thread] < mu_seq) begin
+        if (m_floor_valid[thread]) n_floor_pass++;
+        n_insert[list.size()]++;
+        list.push_back(store);
+      end else begin
+        n_refuse_floor++;
+        floor_raise(thread, mu_seq);
+        floor_set[thread] = 1'b1;
+      end
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        if (w < list.size()) begin
+          next[mu_set][w] = list[w];
+        end else begin
+          next[mu_set][w].valid = 1'b0;
+        end
+      end
+    end
+
+    // floor dropped once the drain has passed it
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      if (!floor_set[t] && m_floor_valid[t] && m_floor_seq[t] < head_seq[t]) begin
+        m_floor_valid[t] = 1'b0;
+        n_floor_drop++;
+      end
+    end
+
+    m_way = next;
+    for (int t = 0; t < NAS_THREADS; t++) m_tail[t] = tail_seq[t];
+
+    mu_valid  = in_upd;
+    mu_thread = in_upd_thread;
+    mu_seq    = in_upd_seq;
+    mu_idx    = in_upd_idx;
+    mu_set    = in_upd_set;
+    mu_mask   = in_upd_mask;
+    mu_ptag   = in_upd_ptag;
+  endtask
+
+  // every way, the floors and both read ports against the model
+  task automatic check_model();
+    for (int set = 0; set < SETS; set++) begin
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        int   slot;
+        way_t way;
+        slot = set * SIT_WAYS + w;
+        way  = m_way[set][w];
+        if (sit_way_valid[slot] !== way.valid) begin
+          fail($sformatf("set %0d way %0d valid %b, model %b (model store %0d)", set, w,
+                         sit_way_valid[slot], way.valid, way.seq));
+        end else if (way.valid &&
+                     (sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W] !== SQ_IDX_W'(way.idx) ||
+                      sit_way_tag[slot*TAG_W+:TAG_W] !== tag_of(way.seq) ||
+                      sit_way_mask[slot*MASK_W+:MASK_W] !== way.mask ||
+                      sit_way_ptag[slot*SIT_PTAG_W+:SIT_PTAG_W] !== way.ptag)) begin
+          fail($sformatf("set %0d way %0d holds idx %0d tag %0d, model idx %0d tag %0d", set, w,
+                         sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W], sit_way_tag[slot*TAG_W+:TAG_W],
+                         way.idx, tag_of(way.seq)));
+        end
+      end
+    end
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      if (dut.floor_valid_q[t] !== m_floor_valid[t] ||
+          (m_floor_valid[t] && dut.floor_tag_q[t*TAG_W+:TAG_W] !== tag_of(m_floor_seq[t]))) begin
+        fail($sformatf("thread %0d floor %b/%0d, model %b/%0d", t, dut.floor_valid_q[t],
+                       dut.floor_tag_q[t*TAG_W+:TAG_W], m_floor_valid[t], tag_of(m_floor_seq[t])));
+      end
+    end
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        int   port;
+        way_t way;
+        port = pipe * SIT_WAYS + w;
+        way  = m_read[pipe][w];
+        if (sq_sit_valid_c2[port] !== way.valid) begin
+          fail($sformatf("pipe %0d read way %0d valid %b, model %b", pipe, w, sq_sit_valid_c2[port], way.valid));
+        end else if (way.valid) begin
+          n_read_hits++;
+          if (sq_sit_idx_c2[port*SQ_IDX_W+:SQ_IDX_W] !== SQ_IDX_W'(way.idx) ||
+              sq_sit_tag_c2[port*TAG_W+:TAG_W] !== tag_of(way.seq) ||
+              sq_sit_mask_c2[port*MASK_W+:MASK_W] !== way.mask ||
+              sq_sit_ptag_c2[port*SIT_PTAG_W+:SIT_PTAG_W] !== way.ptag) begin
+            fail($sformatf("pipe %0d read way %0d fields", pipe, w));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Rules of the table against the stores
   // ===========================================================================
   // A store is in the table two cycles after its address write. A way may
   // still name a store that a flush removed in the cycle before.
@@ -195,22 +449,19 @@ module tb_nas_sq_sit;
   task automatic check_table();
     bit check_set[SETS];
     for (int set = 0; set < SETS; set++) begin
-      check_set[set] = sit_way_valid[set*SIT_WAYS] || sit_way_valid[set*SIT_WAYS+1];
+      check_set[set] = |sit_way_valid[set*SIT_WAYS+:SIT_WAYS];
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
-      for (int k = 0; k < words[t].size(); k++) check_set[set_of(t, words[t][k])] = 1'b1;
+      for (int k = 0; k < live[t].size(); k++) check_set[set_of(t, live[t][k].word)] = 1'b1;
     end
     for (int set = 0; set < SETS; set++) begin
-      int                thread;
-      int                eligible[$];
-      bit                named   [SIT_WAYS];
-      logic [TAG_W-1:0]  way_tags[SIT_WAYS];
+      int               thread;
+      int               eligible[$];
+      logic [TAG_W-1:0] way_tags[SIT_WAYS];
+      int               ptags[$];
       if (!check_set[set]) continue;
       thread = set / SIT_BUCKETS;
-      for (int w = 0; w < SIT_WAYS; w++) begin
-        named[w]    = 1'b0;
-        way_tags[w] = sit_way_tag[(set*SIT_WAYS+w)*TAG_W+:TAG_W];
-      end
+      for (int w = 0; w < SIT_WAYS; w++) way_tags[w] = sit_way_tag[(set*SIT_WAYS+w)*TAG_W+:TAG_W];
 
       // every valid way names a store of this thread and bucket
       for (int w = 0; w < SIT_WAYS; w++) begin
@@ -220,13 +471,15 @@ module tb_nas_sq_sit;
         found = 1'b0;
         if (!sit_way_valid[slot]) continue;
         for (int k = 0; k < live[thread].size(); k++) begin
-          if (live[thread][k].idx == sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W] &&
-              tag_of(live[thread][k].seq) == way_tags[w]) begin
+          store_t st;
+          st = live[thread][k];
+          if (st.idx == sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W] && tag_of(st.seq) == way_tags[w]) begin
             found = 1'b1;
-            named[w] = 1'b1;
-            if (!in_table(live[thread][k])) fail($sformatf("set %0d way %0d names a store before its update", set, w));
-            if (set_of(thread, live[thread][k].word) != set) fail($sformatf("set %0d way %0d names a store of another bucket", set, w));
-            if (dut.way_mask_q[slot*MASK_W+:MASK_W] != live[thread][k].mask) fail($sformatf("set %0d way %0d mask", set, w));
+            if (!in_table(st)) fail($sformatf("set %0d way %0d names a store before its update", set, w));
+            if (set_of(thread, st.word) != set) fail($sformatf("set %0d way %0d names a store of another bucket", set, w));
+            if (sit_way_mask[slot*MASK_W+:MASK_W] != st.mask) fail($sformatf("set %0d way %0d mask", set, w));
+            if (sit_way_ptag[slot*SIT_PTAG_W+:SIT_PTAG_W] != ptag_of(st.word)) fail($sformatf("set %0d way %0d partial tag", set, w));
+            if (!(ptag_of(st.word) inside {ptags})) ptags.push_back(int'(ptag_of(st.word)));
           end
         end
         for (int k = 0; k < killed.size(); k++) begin
@@ -238,13 +491,20 @@ module tb_nas_sq_sit;
         if (!found) fail($sformatf("set %0d way %0d names no live store (idx %0d tag %0d)", set, w,
                                    sit_way_idx[slot*SQ_IDX_W+:SQ_IDX_W], way_tags[w]));
       end
+      if (ptags.size() > 1) n_ptag_mixed++;
 
-      if (sit_way_valid[set*SIT_WAYS] && sit_way_valid[set*SIT_WAYS+1]) begin
-        n_two_ways++;
-        if (!tag_older(way_tags[1], way_tags[0])) fail($sformatf("set %0d ways out of order", set));
+      // the lower of two valid ways is the younger, and no entry twice
+      for (int i = 0; i < SIT_WAYS; i++) begin
+        for (int j = i + 1; j < SIT_WAYS; j++) begin
+          if (sit_way_valid[set*SIT_WAYS+i] && sit_way_valid[set*SIT_WAYS+j]) begin
+            if (!tag_older(way_tags[j], way_tags[i])) fail($sformatf("set %0d ways %0d and %0d out of order", set, i, j));
+            if (sit_way_idx[(set*SIT_WAYS+i)*SQ_IDX_W+:SQ_IDX_W] == sit_way_idx[(set*SIT_WAYS+j)*SQ_IDX_W+:SQ_IDX_W])
+              fail($sformatf("set %0d ways %0d and %0d name one entry", set, i, j));
+          end
+        end
       end
 
-      // every store outside the ways is older than both
+      // every store outside the ways is older than each of them
       for (int k = 0; k < live[thread].size(); k++) begin
         store_t st;
         bit     in_ways;
@@ -265,45 +525,21 @@ module tb_nas_sq_sit;
         end
       end
 
-      // with stores resolving in order and no flush, the ways are the two
-      // youngest stores of the bucket
+      // with stores resolving in order and no flush, the ways are the
+      // youngest stores of the bucket, youngest first
       if (strict && !flushed_once) begin
         int n;
         n = eligible.size();
-        if (n >= 1) begin
-          store_t youngest;
-          youngest = live[thread][eligible[n-1]];
-          if (!sit_way_valid[set*SIT_WAYS] || way_tags[0] != tag_of(youngest.seq))
-            fail($sformatf("set %0d: way 0 is not the youngest store", set));
+        for (int w = 0; w < SIT_WAYS; w++) begin
+          if (w < n) begin
+            store_t st;
+            st = live[thread][eligible[n-1-w]];
+            if (!sit_way_valid[set*SIT_WAYS+w] || way_tags[w] != tag_of(st.seq))
+              fail($sformatf("set %0d: way %0d is not store %0d, the youngest but %0d", set, w, st.seq, w));
+          end else if (sit_way_valid[set*SIT_WAYS+w]) begin
+            fail($sformatf("set %0d: way %0d valid beside %0d stores", set, w, n));
+          end
         end
-        if (n >= 2) begin
-          store_t second;
-          second = live[thread][eligible[n-2]];
-          if (!sit_way_valid[set*SIT_WAYS+1] || way_tags[1] != tag_of(second.seq))
-            fail($sformatf("set %0d: way 1 is not the second youngest store", set));
-        end
-        if (n < 2 && sit_way_valid[set*SIT_WAYS+1]) fail($sformatf("set %0d: way 1 valid beside %0d stores", set, n));
-        if (n < 1 && sit_way_valid[set*SIT_WAYS]) fail($sformatf("set %0d: way 0 valid with no store", set));
-      end
-    end
-  endtask
-
-  // the read port returns the ways of the set read one cycle before
-  task automatic check_reads();
-    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      if (!read_due[pipe]) continue;
-      read_due[pipe] = 1'b0;
-      if (sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS] != read_valid[pipe]) begin
-        fail($sformatf("pipe %0d read valid %b, expected %b", pipe,
-                       sq_sit_valid_c2[pipe*SIT_WAYS+:SIT_WAYS], read_valid[pipe]));
-        continue;
-      end
-      for (int w = 0; w < SIT_WAYS; w++) begin
-        if (!read_valid[pipe][w]) continue;
-        n_read_hits++;
-        if (sq_sit_idx_c2[(pipe*SIT_WAYS+w)*SQ_IDX_W+:SQ_IDX_W] != read_idx[pipe][w*SQ_IDX_W+:SQ_IDX_W] ||
-            sq_sit_tag_c2[(pipe*SIT_WAYS+w)*TAG_W+:TAG_W] != read_tag[pipe][w*TAG_W+:TAG_W])
-          fail($sformatf("pipe %0d read way %0d", pipe, w));
       end
     end
   endtask
@@ -314,7 +550,7 @@ module tb_nas_sq_sit;
   function automatic int pick_entry();
     int choices[$];
     for (int e = 0; e < SQ_ENTRIES; e++) begin
-      if (!busy[e] && !held[e] && (choices.size() < entry_window)) choices.push_back(e);
+      if (!busy[e] && !held[e] && !reserved[e] && (choices.size() < entry_window)) choices.push_back(e);
     end
     if (choices.size() == 0) return -1;
     return choices[$urandom_range(choices.size() - 1)];
@@ -327,25 +563,156 @@ module tb_nas_sq_sit;
     return n;
   endfunction
 
+  function automatic logic [MASK_W-1:0] random_mask();
+    int offset;
+    case ($urandom_range(3))
+      0: return 8'hff;
+      1: begin offset = $urandom_range(1) * 4; return 8'h0f << offset; end
+      2: begin offset = $urandom_range(3) * 2; return 8'h03 << offset; end
+      default: begin offset = $urandom_range(7); return 8'h01 << offset; end
+    endcase
+  endfunction
+
+  // actions of the next cycle, set by the directed tests
+  bit                     d_alloc;
+  int                     d_alloc_thread;
+  logic [WORD_ADDR_W-1:0] d_alloc_word;
+  logic [MASK_W-1:0]      d_alloc_mask;
+  int                     d_alloc_entry;
+  int                     d_resolve_seq;
+  int                     d_resolve_thread;
+  bit                     d_drain;
+  int                     d_drain_thread;
+  bit                     d_read;
+  int                     d_read_thread;
+  logic [WORD_ADDR_W-1:0] d_read_word;
+
   logic [WORD_ADDR_W-1:0] last_upd_word;
   int                     last_upd_thread;
   bit                     last_upd_valid;
 
-  task automatic drive_cycle();
-    int  flush_thread;
-    bit  flush_now;
-    int  drain_thread;
-    int  upd_thread;
-    int  upd_k;
-    int  slot;
-
+  task automatic quiet_inputs();
     alloc_sq_wr_d0 = '0;
     alloc_flush_f1 = 1'b0;
     sq_flush_kill  = '0;
     upd_valid_a2   = 1'b0;
     free_valid     = 1'b0;
     ldp_filt_rd_c1 = '0;
+    in_free        = 1'b0;
+    in_upd         = 1'b0;
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) in_read[pipe] = 1'b0;
     for (int e = 0; e < SQ_ENTRIES; e++) held[e] = 1'b0;
+  endtask
+
+  task automatic drive_flush(int thread, int count);
+    alloc_flush_f1        = 1'b1;
+    alloc_flush_thread_f1 = TID_W'(thread);
+    n_flush++;
+    flushed_once = 1'b1;
+    for (int k = 0; k < count; k++) begin
+      store_t  st;
+      killed_t kill;
+      st = live[thread].pop_back();
+      sq_flush_kill[st.idx] = 1'b1;
+      last_release[st.idx] = cycle;
+      busy[st.idx] = 1'b0;
+      held[st.idx] = 1'b1;
+      kill.thread = thread;
+      kill.idx    = st.idx;
+      kill.tag    = tag_of(st.seq);
+      kill.cycle  = cycle;
+      killed.push_back(kill);
+      if (sit_upd_valid && sit_upd_idx == SQ_IDX_W'(st.idx)) n_flush_update++;
+      tail_seq[thread]--;
+      n_kill++;
+    end
+  endtask
+
+  // drain ack of the oldest store of a thread
+  task automatic drive_drain(int thread);
+    store_t st;
+    st = live[thread].pop_front();
+    free_valid     = 1'b1;
+    free_thread    = TID_W'(thread);
+    free_idx       = SQ_IDX_W'(st.idx);
+    free_bucket    = filter_hash(st.word);
+    in_free        = 1'b1;
+    in_free_thread = thread;
+    in_free_idx    = st.idx;
+    in_free_set    = set_of(thread, st.word);
+    last_release[st.idx] = cycle;
+    busy[st.idx] = 1'b0;
+    held[st.idx] = 1'b1;
+    head_seq[thread]++;
+    n_free++;
+  endtask
+
+  // address write of live store k of a thread
+  task automatic drive_resolve(int thread, int k);
+    store_t st;
+    st = live[thread][k];
+    live[thread][k].resolved_at = cycle;
+    upd_valid_a2  = 1'b1;
+    upd_thread_a2 = TID_W'(thread);
+    upd_idx_a2    = SQ_IDX_W'(st.idx);
+    upd_tag_a2    = tag_of(st.seq);
+    upd_bucket_a2 = filter_hash(st.word);
+    upd_mask_a2   = st.mask;
+    upd_ptag_a2   = ptag_of(st.word);
+    in_upd        = 1'b1;
+    in_upd_thread = thread;
+    in_upd_seq    = st.seq;
+    in_upd_idx    = st.idx;
+    in_upd_set    = set_of(thread, st.word);
+    in_upd_mask   = st.mask;
+    in_upd_ptag   = ptag_of(st.word);
+    if (last_upd_valid && last_upd_thread == thread &&
+        set_of(thread, last_upd_word) == set_of(thread, st.word)) n_b2b++;
+    n_update++;
+  endtask
+
+  task automatic drive_alloc(int slot, int thread, logic [WORD_ADDR_W-1:0] word,
+                             logic [MASK_W-1:0] mask, int entry);
+    store_t st;
+    st.seq         = tail_seq[thread];
+    st.idx         = entry;
+    st.word        = word;
+    st.mask        = mask;
+    st.resolved_at = -1;
+    if (tail_seq[thread] >= TAG_SPAN2 && tag_of(tail_seq[thread]) == '0) n_wrap++;
+    if (cycle - last_release[entry] <= 4) n_reuse++;
+    live[thread].push_back(st);
+    busy[entry] = 1'b1;
+    tail_seq[thread]++;
+    alloc_sq_wr_d0[slot]                  = 1'b1;
+    disp_thread[slot*TID_W+:TID_W]        = TID_W'(thread);
+    alloc_store_tag_d0[slot*TAG_W+:TAG_W] = tag_of(st.seq);
+    n_alloc++;
+  endtask
+
+  task automatic drive_read(int pipe, int thread, logic [WORD_ADDR_W-1:0] word);
+    ldp_filt_rd_c1[pipe]                            = 1'b1;
+    ldp_filt_thread_c1[pipe*TID_W+:TID_W]           = TID_W'(thread);
+    ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W] = word;
+    in_read[pipe]     = 1'b1;
+    in_read_set[pipe] = set_of(thread, word);
+    n_reads++;
+  endtask
+
+  function automatic int find_seq(int thread, int seq);
+    for (int k = 0; k < live[thread].size(); k++) begin
+      if (live[thread][k].seq == seq) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_random();
+    int flush_thread;
+    bit flush_now;
+    int drain_thread;
+    int upd_thread;
+    int upd_k;
+    int slot;
 
     // flush: the youngest stores of one thread, never one that resolves or
     // drains in this cycle
@@ -353,53 +720,19 @@ module tb_nas_sq_sit;
     flush_thread = $urandom_range(NAS_THREADS - 1);
     if ((thread_mask >> flush_thread) & 1 && ($urandom_range(99) < flush_pct) &&
         live[flush_thread].size() > 0) begin
-      int count;
       int room;
-      room  = live[flush_thread].size();
-      count = $urandom_range(room < 6 ? room : 6, 1);
-      flush_now             = 1'b1;
-      alloc_flush_f1        = 1'b1;
-      alloc_flush_thread_f1 = TID_W'(flush_thread);
-      n_flush++;
-      flushed_once = 1'b1;
-      for (int k = 0; k < count; k++) begin
-        store_t st;
-        killed_t kill;
-        st = live[flush_thread].pop_back();
-        sq_flush_kill[st.idx] = 1'b1;
-        last_release[st.idx] = cycle;
-        busy[st.idx] = 1'b0;
-        held[st.idx] = 1'b1;
-        kill.thread = flush_thread;
-        kill.idx    = st.idx;
-        kill.tag    = tag_of(st.seq);
-        kill.cycle  = cycle;
-        killed.push_back(kill);
-        if (sit_upd_valid && sit_upd_idx == SQ_IDX_W'(st.idx)) n_flush_update++;
-        tail_seq[flush_thread]--;
-        n_kill++;
-      end
+      room      = live[flush_thread].size();
+      flush_now = 1'b1;
+      drive_flush(flush_thread, $urandom_range(room < 6 ? room : 6, 1));
     end
 
-    // drain ack of the oldest resolved store of a thread
     drain_thread = $urandom_range(NAS_THREADS - 1);
     if ((thread_mask >> drain_thread) & 1 && ($urandom_range(99) < drain_pct) &&
         live[drain_thread].size() > 0 && live[drain_thread][0].resolved_at >= 0 &&
         live[drain_thread][0].resolved_at + 3 < cycle) begin
-      store_t st;
-      st = live[drain_thread].pop_front();
-      free_valid  = 1'b1;
-      free_thread = TID_W'(drain_thread);
-      free_idx    = SQ_IDX_W'(st.idx);
-      free_bucket = filter_hash(st.word);
-      last_release[st.idx] = cycle;
-      busy[st.idx] = 1'b0;
-      held[st.idx] = 1'b1;
-      head_seq[drain_thread]++;
-      n_free++;
+      drive_drain(drain_thread);
     end
 
-    // address write
     upd_thread = $urandom_range(NAS_THREADS - 1);
     upd_k      = -1;
     if ($urandom_range(99) < resolve_pct) begin
@@ -412,21 +745,7 @@ module tb_nas_sq_sit;
         if (upd_k != pending[0]) n_out_of_order++;
       end
     end
-    if (upd_k >= 0) begin
-      store_t st;
-      st = live[upd_thread][upd_k];
-      live[upd_thread][upd_k].resolved_at = cycle;
-      upd_valid_a2  = 1'b1;
-      upd_thread_a2 = TID_W'(upd_thread);
-      upd_idx_a2    = SQ_IDX_W'(st.idx);
-      upd_tag_a2    = tag_of(st.seq);
-      upd_bucket_a2 = filter_hash(st.word);
-      upd_mask_a2   = st.mask;
-      upd_ptag_a2   = '0;
-      if (last_upd_valid && last_upd_thread == upd_thread &&
-          set_of(upd_thread, last_upd_word) == set_of(upd_thread, st.word)) n_b2b++;
-      n_update++;
-    end
+    if (upd_k >= 0) drive_resolve(upd_thread, upd_k);
     last_upd_valid  = (upd_k >= 0);
     last_upd_thread = upd_thread;
     if (upd_k >= 0) last_upd_word = live[upd_thread][upd_k].word;
@@ -436,62 +755,290 @@ module tb_nas_sq_sit;
     for (int t = 0; t < NAS_THREADS && slot < DISP_SLOTS; t++) begin
       while (slot < DISP_SLOTS && ((thread_mask >> t) & 1) && !(flush_now && flush_thread == t) &&
              ($urandom_range(99) < alloc_pct) && live[t].size() < MAX_LIVE && live_total() < SQ_ENTRIES) begin
-        store_t st;
-        int     entry;
-        int     offset;
+        int entry;
         entry = pick_entry();
         if (entry < 0) break;
-        st.seq         = tail_seq[t];
-        st.idx         = entry;
-        st.word        = words[t][$urandom_range(words[t].size() - 1)];
-        st.resolved_at = -1;
-        case ($urandom_range(3))
-          0: st.mask = 8'hff;
-          1: begin offset = $urandom_range(1) * 4; st.mask = 8'h0f << offset; end
-          2: begin offset = $urandom_range(3) * 2; st.mask = 8'h03 << offset; end
-          default: begin offset = $urandom_range(7); st.mask = 8'h01 << offset; end
-        endcase
-        if (tail_seq[t] >= 128 && tag_of(tail_seq[t]) == '0) n_wrap++;
-        if (cycle - last_release[entry] <= 4) n_reuse++;
-        live[t].push_back(st);
-        busy[entry] = 1'b1;
-        tail_seq[t]++;
-        alloc_sq_wr_d0[slot]                   = 1'b1;
-        disp_thread[slot*TID_W+:TID_W]         = TID_W'(t);
-        alloc_store_tag_d0[slot*TAG_W+:TAG_W]  = tag_of(st.seq);
-        n_alloc++;
+        drive_alloc(slot, t, words[t][$urandom_range(words[t].size() - 1)], random_mask(), entry);
         slot++;
       end
     end
 
-    // reads of both pipes
+    // reads of both pipes, mostly of the words in use
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       int                     thread;
-      int                     set;
       logic [WORD_ADDR_W-1:0] word;
       if ($urandom_range(99) >= 60) continue;
       thread = $urandom_range(NAS_THREADS - 1);
-      word   = ($urandom_range(3) == 0) ? {$urandom(), $urandom()} : words[thread][$urandom_range(words[thread].size() - 1)];
-      set    = set_of(thread, word);
-      ldp_filt_rd_c1[pipe]                               = 1'b1;
-      ldp_filt_thread_c1[pipe*TID_W+:TID_W]              = TID_W'(thread);
-      ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W]    = word;
-      read_due[pipe]   = 1'b1;
-      read_valid[pipe] = sit_way_valid[set*SIT_WAYS+:SIT_WAYS];
-      read_idx[pipe]   = sit_way_idx[set*SIT_WAYS*SQ_IDX_W+:SIT_WAYS*SQ_IDX_W];
-      read_tag[pipe]   = sit_way_tag[set*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W];
-      n_reads++;
+      word   = ($urandom_range(3) == 0) ? {$urandom(), $urandom()} :
+                                          words[thread][$urandom_range(words[thread].size() - 1)];
+      drive_read(pipe, thread, word);
     end
+  endtask
 
-    for (int t = 0; t < NAS_THREADS; t++) begin
-      alloc_sq_head_tag[t*TAG_W+:TAG_W] = tag_of(head_seq[t]);
+  task automatic drive_directed();
+    if (d_drain) drive_drain(d_drain_thread);
+    if (d_resolve_seq >= 0) begin
+      int k;
+      k = find_seq(d_resolve_thread, d_resolve_seq);
+      if (k < 0) fail($sformatf("directed: store %0d is not live", d_resolve_seq));
+      else drive_resolve(d_resolve_thread, k);
     end
+    if (d_alloc) begin
+      int entry;
+      entry = (d_alloc_entry >= 0) ? d_alloc_entry : pick_entry();
+      if (entry < 0 || busy[entry]) fail("directed: no entry to allocate");
+      else drive_alloc(0, d_alloc_thread, d_alloc_word, d_alloc_mask, entry);
+    end
+    if (d_read) drive_read(0, d_read_thread, d_read_word);
+    d_alloc       = 1'b0;
+    d_resolve_seq = -1;
+    d_drain       = 1'b0;
+    d_read        = 1'b0;
+  endtask
+
+  // one cycle: checks of the state after the last edge, then the inputs and
+  // the model step for the next edge
+  task automatic step();
+    @(negedge clk);
+    check_model();
+    check_table();
+    while (killed.size() > 0 && killed[0].cycle + 1 < cycle) void'(killed.pop_front());
+    quiet_inputs();
+    if (directed) drive_directed();
+    else drive_random();
+    for (int t = 0; t < NAS_THREADS; t++) alloc_sq_head_tag[t*TAG_W+:TAG_W] = tag_of(head_seq[t]);
+    model_step();
+    cycle++;
+  endtask
+
+  // ===========================================================================
+  // Directed steps
+  // ===========================================================================
+  task automatic idle(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic alloc_store(int thread, logic [WORD_ADDR_W-1:0] word, output int seq, input int entry = -1);
+    seq            = tail_seq[thread];
+    d_alloc        = 1'b1;
+    d_alloc_thread = thread;
+    d_alloc_word   = word;
+    d_alloc_mask   = random_mask();
+    d_alloc_entry  = entry;
+    step();
+  endtask
+
+  task automatic resolve_store(int thread, int seq);
+    d_resolve_thread = thread;
+    d_resolve_seq    = seq;
+    step();
+    idle(2);
+  endtask
+
+  task automatic drain_oldest(int thread);
+    d_drain        = 1'b1;
+    d_drain_thread = thread;
+    step();
+  endtask
+
+  task automatic read_word(int thread, logic [WORD_ADDR_W-1:0] word);
+    d_read        = 1'b1;
+    d_read_thread = thread;
+    d_read_word   = word;
+    step();
+    idle(1);
+  endtask
+
+  // the valid ways of a word's bucket, youngest first, are exactly these stores
+  task automatic expect_ways(int thread, logic [WORD_ADDR_W-1:0] word, int seqs[$], string what);
+    int set;
+    int seen[$];
+    set = set_of(thread, word);
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (sit_way_valid[set*SIT_WAYS+w]) seen.push_back(int'(sit_way_tag[(set*SIT_WAYS+w)*TAG_W+:TAG_W]));
+    end
+    if (seen.size() != seqs.size()) begin
+      fail($sformatf("%s: %0d valid ways, expected %0d", what, seen.size(), seqs.size()));
+      return;
+    end
+    for (int k = 0; k < seqs.size(); k++) begin
+      if (seen[k] != int'(tag_of(seqs[k]))) fail($sformatf("%s: way %0d holds tag %0d, expected store %0d",
+                                                           what, k, seen[k], seqs[k]));
+    end
+  endtask
+
+  // words of distinct table buckets of thread 0, away from a list of sets
+  function automatic logic [WORD_ADDR_W-1:0] fresh_word(int avoid[$]);
+    logic [WORD_ADDR_W-1:0] word;
+    do begin
+      word = {$urandom(), $urandom()};
+    end while (set_of(0, word) inside {avoid});
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Floor raised in another bucket, then a late store between two ways
+  // ---------------------------------------------------------------------------
+  task automatic run_floor();
+    logic [WORD_ADDR_W-1:0] word_a;
+    logic [WORD_ADDR_W-1:0] word_b;
+    logic [WORD_ADDR_W-1:0] word_c;
+    int                     avoid[$];
+    int                     seq[11];
+    int                     floor_refusals;
+
+    word_a = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_a));
+    word_b = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_b));
+    word_c = fresh_word(avoid);
+
+    // program order: A A A C A B B B B B C
+    alloc_store(0, word_a, seq[0]);
+    alloc_store(0, word_a, seq[1]);
+    alloc_store(0, word_a, seq[2]);
+    alloc_store(0, word_c, seq[3]);
+    alloc_store(0, word_a, seq[4]);
+    for (int k = 5; k < 10; k++) alloc_store(0, word_b, seq[k]);
+    alloc_store(0, word_c, seq[10]);
+
+    resolve_store(0, seq[1]);
+    resolve_store(0, seq[4]);
+    expect_ways(0, word_a, '{seq[4], seq[1]}, "bucket A before the floor");
+
+    // five stores of B in order: the oldest is evicted and is the floor
+    for (int k = 5; k < 10; k++) resolve_store(0, seq[k]);
+    expect_ways(0, word_b, '{seq[9], seq[8], seq[7], seq[6]}, "bucket B full");
+    if (!m_floor_valid[0] || m_floor_seq[0] != seq[5]) fail("floor is not the store evicted from B");
+
+    // the late store of A is older than the floor but younger than a way,
+    // so it enters between the two ways
+    resolve_store(0, seq[2]);
+    expect_ways(0, word_a, '{seq[4], seq[2], seq[1]}, "late store between two ways");
+
+    // older than every way and than the floor: refused; then the same in
+    // an empty bucket
+    floor_refusals = n_refuse_floor;
+    resolve_store(0, seq[0]);
+    expect_ways(0, word_a, '{seq[4], seq[2], seq[1]}, "store older than the floor");
+    resolve_store(0, seq[3]);
+    expect_ways(0, word_c, {}, "empty bucket, store older than the floor");
+    if (n_refuse_floor != floor_refusals + 2) fail("stores below the floor were not refused");
+
+    // younger than the floor: enters the empty bucket
+    resolve_store(0, seq[10]);
+    expect_ways(0, word_c, '{seq[10]}, "empty bucket, store younger than the floor");
+    read_word(0, word_a);
+
+    // the drain passes the floor and drops it
+    for (int k = 0; k < 6; k++) drain_oldest(0);
+    idle(1);
+    if (m_floor_valid[0] || dut.floor_valid_q[0]) fail("floor kept after the drain passed it");
+    expect_ways(0, word_a, {}, "bucket A after its drains");
+    while (live[0].size() > 0) drain_oldest(0);
+    idle(3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A drained way, more than 128 stores elsewhere, then its entry and tag again
+  // ---------------------------------------------------------------------------
+  task automatic run_retag();
+    logic [WORD_ADDR_W-1:0] word_a;
+    logic [WORD_ADDR_W-1:0] others[$];
+    int                     avoid[$];
+    int                     seq_x;
+    int                     seq_y;
+    int                     entry;
+
+    word_a = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_a));
+    for (int k = 0; k < 6; k++) others.push_back(fresh_word(avoid));
+    entry = 5;
+    reserved[entry] = 1'b1;
+
+    for (int round = 0; round < 2; round++) begin
+      int stores;
+      // X in bucket A, drained; bucket A is not written again
+      alloc_store(0, word_a, seq_x, entry);
+      resolve_store(0, seq_x);
+      expect_ways(0, word_a, '{seq_x}, "store X in bucket A");
+      drain_oldest(0);
+      idle(1);
+      expect_ways(0, word_a, {}, "bucket A after the drain of X");
+
+      // stores of other buckets until X's tag comes round twice
+      stores = 0;
+      while (tail_seq[0] != seq_x + 2 * TAG_SPAN2) begin
+        d_alloc        = (live[0].size() < 24);
+        d_alloc_thread = 0;
+        d_alloc_word   = others[$urandom_range(others.size() - 1)];
+        d_alloc_mask   = random_mask();
+        d_alloc_entry  = -1;
+        if (d_alloc) stores++;
+        for (int k = 0; k < live[0].size(); k++) begin
+          if (live[0][k].resolved_at < 0) begin
+            d_resolve_thread = 0;
+            d_resolve_seq    = live[0][k].seq;
+            break;
+          end
+        end
+        d_drain        = live[0].size() > 0 && live[0][0].resolved_at >= 0 &&
+                         live[0][0].resolved_at + 3 < cycle && $urandom_range(1);
+        d_drain_thread = 0;
+        step();
+        if (sit_way_valid[set_of(0, word_a)*SIT_WAYS+:SIT_WAYS] != '0) fail("bucket A way came back");
+      end
+      if (stores <= TAG_SPAN2) fail($sformatf("only %0d stores between X and Y", stores));
+
+      // Y: same entry, same tag; not a way before its own address write, and
+      // a way of its own bucket after it
+      alloc_store(0, (round == 0) ? others[0] : word_a, seq_y, entry);
+      if (tag_of(seq_y) != tag_of(seq_x)) fail("Y does not carry X's tag");
+      read_word(0, word_a);
+      expect_ways(0, word_a, {}, "bucket A when X's entry and tag return");
+      while (live[0][0].seq != seq_y) begin
+        if (live[0][0].resolved_at < 0) resolve_store(0, live[0][0].seq);
+        drain_oldest(0);
+      end
+      idle(3);
+      expect_ways(0, word_a, {}, "bucket A before Y resolves");
+      resolve_store(0, seq_y);
+      if (round == 0) expect_ways(0, word_a, {}, "bucket A after Y resolves elsewhere");
+      else expect_ways(0, word_a, '{seq_y}, "bucket A after Y resolves in it");
+      drain_oldest(0);
+      idle(2);
+    end
+    reserved[entry] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Partial word tags: words of one table bucket, same and other partial tags
+  // ---------------------------------------------------------------------------
+  // Two word bits that fold into one filter bit leave the filter bucket as it
+  // is, and two filter bits that fold into one table bit leave the table
+  // bucket. Bits 14 and 21 lie above the partial tag, bit 7 inside it.
+  task automatic setup_ptag_words();
+    logic [WORD_ADDR_W-1:0] base;
+    logic [WORD_ADDR_W-1:0] list[$];
+    base = {$urandom(), $urandom()};
+    list.push_back(base);
+    list.push_back(base ^ (WORD_ADDR_W'(1) << 14) ^ (WORD_ADDR_W'(1) << 21));
+    list.push_back(base ^ (WORD_ADDR_W'(1) << 7) ^ (WORD_ADDR_W'(1) << 14));
+    list.push_back(base ^ (WORD_ADDR_W'(1) << 5) ^ (WORD_ADDR_W'(1) << 0));
+    for (int k = 1; k < list.size(); k++) begin
+      if (set_of(0, list[k]) != set_of(0, base)) fail($sformatf("word %0d left the bucket", k));
+    end
+    if (ptag_of(list[1]) != ptag_of(base)) fail("word 1 does not share the partial tag");
+    if (ptag_of(list[2]) == ptag_of(base) || ptag_of(list[3]) == ptag_of(base))
+      fail("words 2 and 3 share the partial tag");
+    for (int t = 0; t < NAS_THREADS; t++) words[t] = list;
   endtask
 
   // ===========================================================================
   // Scenarios
   // ===========================================================================
   task automatic configure();
+    directed     = 1'b0;
     run_cycles   = 20000;
     thread_mask  = 1;
     alloc_pct    = 40;
@@ -500,27 +1047,43 @@ module tb_nas_sq_sit;
     drain_pct    = 30;
     flush_pct    = 0;
     word_count   = 6;
+    shared_words = 0;
     same_words   = 1'b0;
     entry_window = SQ_ENTRIES;
     strict       = 1'b1;
     case (test_name)
-      // two-way order with addresses resolving out of program order
+      // order with addresses resolving out of program order
       "order": begin
-        in_order    = 1'b0;
-        strict      = 1'b0;
-        drain_pct   = 15;
-        word_count  = 3;
+        in_order     = 1'b0;
+        strict       = 1'b0;
+        alloc_pct    = 50;
+        resolve_pct  = 50;
+        drain_pct    = 30;
+        word_count   = 12;
+        shared_words = 4;
+      end
+      // four ways of one bucket filled and evicted, in and out of order
+      "evict": begin
+        in_order     = 1'b0;
+        strict       = 1'b0;
+        drain_pct    = 20;
+        alloc_pct    = 60;
+        resolve_pct  = 70;
+        word_count   = 4;
+        shared_words = 4;
       end
       // drains release the ways, in order
       "drain": begin
-        drain_pct   = 45;
+        drain_pct    = 45;
+        shared_words = 3;
       end
       // flushes of the youngest stores, also in the cycle of an update
       "flush": begin
-        flush_pct   = 6;
-        in_order    = 1'b0;
-        strict      = 1'b0;
-        word_count  = 3;
+        flush_pct    = 6;
+        in_order     = 1'b0;
+        strict       = 1'b0;
+        word_count   = 3;
+        shared_words = 2;
       end
       // few entries, so each is reused soon after its drain or flush
       "reuse": begin
@@ -533,24 +1096,35 @@ module tb_nas_sq_sit;
       end
       // long run past many wraps of the store tags
       "wrap": begin
-        run_cycles  = 60000;
-        alloc_pct   = 60;
-        resolve_pct = 90;
-        drain_pct   = 70;
-        word_count  = 4;
+        run_cycles   = 60000;
+        alloc_pct    = 60;
+        resolve_pct  = 90;
+        drain_pct    = 70;
+        word_count   = 4;
+        shared_words = 2;
       end
       // both threads on the same words, each in its own table
       "threads": begin
-        thread_mask = 3;
-        same_words  = 1'b1;
-        word_count  = 3;
+        thread_mask  = 3;
+        same_words   = 1'b1;
+        word_count   = 3;
+        shared_words = 3;
       end
       // one bucket, an address write every cycle
       "b2b": begin
-        resolve_pct = 100;
-        alloc_pct   = 80;
-        drain_pct   = 60;
-        word_count  = 1;
+        resolve_pct  = 100;
+        alloc_pct    = 80;
+        drain_pct    = 60;
+        word_count   = 1;
+      end
+      // four words of one bucket, two partial tags among them
+      "ptag": begin
+        run_cycles   = 10000;
+        in_order     = 1'b0;
+        strict       = 1'b0;
+        alloc_pct    = 50;
+        drain_pct    = 25;
+        word_count   = 0;
       end
       "random": begin
         thread_mask  = 3;
@@ -558,7 +1132,14 @@ module tb_nas_sq_sit;
         strict       = 1'b0;
         flush_pct    = 3;
         word_count   = 4;
+        shared_words = 2;
         entry_window = 20;
+      end
+      "floor", "retag": begin
+        directed     = 1'b1;
+        strict       = 1'b0;
+        drain_pct    = 0;
+        word_count   = 1;
       end
       default: begin
         $display("ERROR: unknown test %s", test_name);
@@ -568,62 +1149,118 @@ module tb_nas_sq_sit;
     endcase
   endtask
 
+  // counts a scenario needs, so a test that misses its case fails
+  task automatic need(string what, int count, int least);
+    if (count < least) fail($sformatf("scenario: %s %0d, needs %0d", what, count, least));
+  endtask
+
+  task automatic judge_scenario();
+    case (test_name)
+      "order", "evict", "random": begin
+        for (int pos = 0; pos < SIT_WAYS; pos++) need($sformatf("inserts at way %0d", pos), n_insert[pos], 10);
+        need("evictions", n_evict, 20);
+        need("refusals by order", n_refuse_order, 5);
+        if (test_name != "evict") need("entries past the floor", n_floor_pass, 5);
+        if (test_name == "random") need("refusals by the floor", n_refuse_floor, 5);
+      end
+      "flush": need("stores flushed in the update stage", n_flush_update, 5);
+      "reuse": need("entries reused", n_reuse, 50);
+      "wrap": need("tag wraps", n_wrap, 10);
+      "b2b": begin
+        need("updates of one bucket in a row", n_b2b, 1000);
+        need("evictions", n_evict, 100);
+      end
+      "ptag": begin
+        need("buckets seen with two partial tags", n_ptag_mixed, 100);
+        need("evictions", n_evict, 20);
+      end
+      "drain": need("drains", n_free, 1000);
+      "threads": need("buckets found full", n_full_seen, 20);
+      default: ;
+    endcase
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     configure();
 
-    for (int e = 0; e < SQ_ENTRIES; e++) last_release[e] = -100;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      last_release[e] = -100;
+      busy[e]         = 1'b0;
+      held[e]         = 1'b0;
+      reserved[e]     = 1'b0;
+    end
+    for (int pos = 0; pos < SIT_WAYS; pos++) n_insert[pos] = 0;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      tail_seq[t] = 0;
-      head_seq[t] = 0;
+      logic [SIT_IDX_W-1:0] shared_bucket;
+      tail_seq[t]   = 0;
+      head_seq[t]   = 0;
+      shared_bucket = SIT_IDX_W'($urandom());
       for (int k = 0; k < word_count; k++) begin
         logic [WORD_ADDR_W-1:0] word;
-        word = (same_words || t == 0) ? WORD_ADDR_W'(64'h1000 + 64'd37 * k) : {$urandom(), $urandom()};
+        if (same_words && t > 0) begin
+          word = words[0][k];
+        end else begin
+          word = (t == 0) ? WORD_ADDR_W'(64'h1000 + 64'd37 * k) : {$urandom(), $urandom()};
+          if (k < shared_words) word = word_in_bucket({$urandom(), $urandom()}, shared_bucket);
+        end
         words[t].push_back(word);
       end
     end
+    if (test_name == "ptag") setup_ptag_words();
 
-    rst_n              = 1'b0;
-    disp_thread        = '0;
-    alloc_sq_wr_d0     = '0;
-    alloc_store_tag_d0 = '0;
-    alloc_flush_f1     = 1'b0;
+    d_alloc       = 1'b0;
+    d_resolve_seq = -1;
+    d_drain       = 1'b0;
+    d_read        = 1'b0;
+    model_reset();
+
+    rst_n                 = 1'b0;
+    disp_thread           = '0;
+    alloc_sq_wr_d0        = '0;
+    alloc_store_tag_d0    = '0;
+    alloc_flush_f1        = 1'b0;
     alloc_flush_thread_f1 = '0;
-    alloc_sq_head_tag  = '0;
-    sq_flush_kill      = '0;
-    upd_valid_a2       = 1'b0;
-    upd_thread_a2      = '0;
-    upd_idx_a2         = '0;
-    upd_tag_a2         = '0;
-    upd_bucket_a2      = '0;
-    upd_mask_a2        = '0;
-    upd_ptag_a2        = '0;
-    free_valid         = 1'b0;
-    free_thread        = '0;
-    free_idx           = '0;
-    free_bucket        = '0;
-    ldp_filt_rd_c1     = '0;
-    ldp_filt_thread_c1 = '0;
-    ldp_filt_addr_c1   = '0;
+    alloc_sq_head_tag     = '0;
+    sq_flush_kill         = '0;
+    upd_valid_a2          = 1'b0;
+    upd_thread_a2         = '0;
+    upd_idx_a2            = '0;
+    upd_tag_a2            = '0;
+    upd_bucket_a2         = '0;
+    upd_mask_a2           = '0;
+    upd_ptag_a2           = '0;
+    free_valid            = 1'b0;
+    free_thread           = '0;
+    free_idx              = '0;
+    free_bucket           = '0;
+    ldp_filt_rd_c1        = '0;
+    ldp_filt_thread_c1    = '0;
+    ldp_filt_addr_c1      = '0;
     repeat (RESET_LEN) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    cycle = 0;
 
-    for (cycle = 0; cycle < run_cycles; cycle++) begin
-      @(negedge clk);
-      check_reads();
-      check_table();
-      while (killed.size() > 0 && killed[0].cycle + 1 < cycle) void'(killed.pop_front());
-      drive_cycle();
-    end
+    case (test_name)
+      "floor": run_floor();
+      "retag": run_retag();
+      default: repeat (run_cycles) step();
+    endcase
+    step();
+    judge_scenario();
 
     $display("stores %0d, address writes %0d (out of order %0d, same bucket in a row %0d), drains %0d",
              n_alloc, n_update, n_out_of_order, n_b2b, n_free);
     $display("flushes %0d removing %0d stores (store in the update stage %0d), entries reused %0d, tag wraps %0d",
              n_flush, n_kill, n_flush_update, n_reuse, n_wrap);
-    $display("reads %0d with %0d valid ways, buckets seen with both ways %0d", n_reads, n_read_hits, n_two_ways);
+    $display("inserts at ways 0 to 3: %0d %0d %0d %0d, evictions %0d, refusals by order %0d, by the floor %0d",
+             n_insert[0], n_insert[1], n_insert[2], n_insert[3], n_evict, n_refuse_order, n_refuse_floor);
+    $display("entries past the floor %0d, floors dropped %0d, buckets found full %0d, buckets with two partial tags %0d",
+             n_floor_pass, n_floor_drop, n_full_seen, n_ptag_mixed);
+    $display("reads %0d with %0d valid ways", n_reads, n_read_hits);
     if (errors == 0 && n_update > 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
     $finish;
