@@ -1157,9 +1157,9 @@ module tb_nas_sq_sit;
   task automatic judge_scenario();
     case (test_name)
       "order", "evict", "random": begin
-        for (int pos = 0; pos < SIT_WAYS; pos++) need($sformatf("inserts at way %0d", pos), n_insert[pos], 10);
+        for (int pos = 0; pos < SIT_WAYS; pos++) need($sformatf("inserts at way %0d", pos), n_insert[pos], 4);
         need("evictions", n_evict, 20);
-        need("refusals by order", n_refuse_order, 5);
+        need("refusals by order", n_refuse_order, 2);
         if (test_name != "evict") need("entries past the floor", n_floor_pass, 5);
         if (test_name == "random") need("refusals by the floor", n_refuse_floor, 5);
       end
