@@ -201,7 +201,7 @@ module tb_nas_sq_sit;
 
   task automatic fail(string what);
     errors++;
-    $display("ERROR: cycle %0d: %s", cycle, what);
+    $error("cycle %0d: %s", cycle, what);
     if (errors > 10) begin
       $display("TEST FAILED %s", test_name);
       $finish;
