@@ -150,7 +150,7 @@ module nas_ldpipe (
   input  wire [FILTER_CNT_W-1:0]             sq_filt_cnt_c2;
   input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
 
-  // store index table ways of the load's bucket, way 0 the younger
+  // store index table ways of the load's bucket, younger at lower positions
   input  wire [SIT_WAYS-1:0]                 sq_sit_valid_c2;
   input  wire [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
   input  wire [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
@@ -208,7 +208,7 @@ module nas_ldpipe (
   output wire                                wb_trap;
   output wire [CAUSE_W-1:0]                  wb_cause;
 
-  // training from a filter wait
+  // wait hint
   output wire                                ldp_wait_hint_valid_c4;
   output wire [LQ_IDX_W-1:0]                 ldp_wait_hint_idx_c4;
   output wire [TID_W-1:0]                    ldp_wait_hint_thread_c4;
@@ -304,7 +304,7 @@ module nas_ldpipe (
   wire                                       c2_walk_go;
   wire [SQ_ENTRIES-1:0]                      c2_walk_fp;
   wire                                       c2_hint_any;
-  wire [TAG_W-1:0]                           c2_hint_tag;
+  reg  [TAG_W-1:0]                           c2_hint_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,56 +373,78 @@ module nas_ldpipe (
   assign ldp_walk_event   = c2_walk_q;
   assign ldp_hint_event   = c2_hint_q;
 
-  // table ways of the load's bucket
-  wire [SIT_WAYS-1:0]                        c2_way_valid;
-  wire [SQ_IDX_W-1:0]                        c2_way_idx0;
-  wire [SQ_IDX_W-1:0]                        c2_way_idx1;
-  wire [TAG_W-1:0]                           c2_way_tag0;
-  wire [TAG_W-1:0]                           c2_way_tag1;
-  wire [MASK_W-1:0]                          c2_way_mask0;
-  wire [MASK_W-1:0]                          c2_way_mask1;
-
-  assign c2_way_valid = sq_sit_valid_c2;
-  assign c2_way_idx0  = sq_sit_idx_c2[0+:SQ_IDX_W];
-  assign c2_way_idx1  = sq_sit_idx_c2[SQ_IDX_W+:SQ_IDX_W];
-  assign c2_way_tag0  = sq_sit_tag_c2[0+:TAG_W];
-  assign c2_way_tag1  = sq_sit_tag_c2[TAG_W+:TAG_W];
-  assign c2_way_mask0 = sq_sit_mask_c2[0+:MASK_W];
-  assign c2_way_mask1 = sq_sit_mask_c2[MASK_W+:MASK_W];
-
-  // second candidate by address
-  // A way qualifies when it is older than the load, is not the FP store and
-  // writes one of the load's bytes. Way 0 is the younger, so it wins.
+  // ---------------------------------------------------------------------------
+  // Table ways of the load's bucket
+  // ---------------------------------------------------------------------------
+  // Of any two valid ways the one at the lower position holds the younger
+  // store, and valid ways need not be packed, so the first valid way found
+  // from position 0 is the youngest. A way writes the load's bytes when it
+  // is valid, older than the load, carries the load's partial tag and its
+  // mask overlaps the load's. The matches against the ways' partial tags and
+  // masks only choose a store, and never decide a forward.
   localparam SQ_SPAN = 1 << SQ_IDX_W;
   localparam SQ_PAD  = SQ_SPAN - SQ_ENTRIES;
 
-  wire [SIT_WAYS-1:0]                        c2_way_live;
-  wire [SIT_WAYS-1:0]                        c2_way_ok;
-  wire [SQ_IDX_W-1:0]                        c2_hint_idx;
-  reg  [SQ_ENTRIES-1:0]                      c2_hint_onehot;
+  wire [SIT_PTAG_W-1:0]                      c2_ptag;
   wire [SQ_SPAN-1:0]                         c2_fp_span;
+  wire [SQ_SPAN-1:0]                         c2_fp1_span;
+  reg  [SIT_WAYS-1:0]                        c2_way_writes;
+  reg  [SIT_WAYS-1:0]                        c2_way_is_fp;
+  reg  [SIT_WAYS-1:0]                        c2_way_is_fp1;
 
-  // FP padded to the index range, so a way's index never reads past it
+  assign c2_ptag = c2_word_q[SIT_PTAG_LSB+:SIT_PTAG_W];
+
+  // FP and FP1 padded to the index range, so a way's index never reads past them
   generate
     if (SQ_PAD > 0) begin : g_fp_pad
-      assign c2_fp_span = {{SQ_PAD{1'b0}}, c2_fp_q};
+      assign c2_fp_span  = {{SQ_PAD{1'b0}}, c2_fp_q};
+      assign c2_fp1_span = {{SQ_PAD{1'b0}}, c2_fp1_q};
     end else begin : g_fp_full
-      assign c2_fp_span = c2_fp_q;
+      assign c2_fp_span  = c2_fp_q;
+      assign c2_fp1_span = c2_fp1_q;
     end
   endgenerate
 
-  // a way older than the load that writes one of its bytes
-  assign c2_way_live[0] = c2_way_valid[0] && tag_older(c2_way_tag0, c2_store_tail_q) &&
-                          (|(c2_way_mask0 & c2_mask_q));
-  assign c2_way_live[1] = c2_way_valid[1] && tag_older(c2_way_tag1, c2_store_tail_q) &&
-                          (|(c2_way_mask1 & c2_mask_q));
+  always @(*) begin : p_way_match
+    integer way;
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      c2_way_writes[way] = sq_sit_valid_c2[way] &&
+                           tag_older(sq_sit_tag_c2[way*TAG_W+:TAG_W], c2_store_tail_q) &&
+                           (sq_sit_ptag_c2[way*SIT_PTAG_W+:SIT_PTAG_W] == c2_ptag) &&
+                           (|(sq_sit_mask_c2[way*MASK_W+:MASK_W] & c2_mask_q));
+      c2_way_is_fp[way]  = c2_fp_span[sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W]];
+      c2_way_is_fp1[way] = c2_fp1_span[sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W]];
+    end
+  end
 
-  assign c2_way_ok[0] = c2_way_live[0] && !c2_fp_span[c2_way_idx0];
-  assign c2_way_ok[1] = c2_way_live[1] && !c2_fp_span[c2_way_idx1];
+  // ---------------------------------------------------------------------------
+  // Second candidate by address
+  // ---------------------------------------------------------------------------
+  // The youngest way that writes the load's bytes and is not its FP store.
+  wire [SIT_WAYS-1:0]                        c2_cand;
+  reg  [SIT_WAYS-1:0]                        c2_cand_pick;
+  reg  [SQ_IDX_W-1:0]                        c2_hint_idx;
+  reg  [SQ_ENTRIES-1:0]                      c2_hint_onehot;
 
-  assign c2_hint_any = |c2_way_ok;
-  assign c2_hint_idx = c2_way_ok[0] ? c2_way_idx0 : c2_way_idx1;
-  assign c2_hint_tag = c2_way_ok[0] ? c2_way_tag0 : c2_way_tag1;
+  assign c2_cand     = c2_way_writes & ~c2_way_is_fp;
+  assign c2_hint_any = |c2_cand;
+
+  always @(*) begin : p_cand_pick
+    integer way;
+    reg     taken;
+    taken        = 1'b0;
+    c2_cand_pick = {SIT_WAYS{1'b0}};
+    c2_hint_idx  = {SQ_IDX_W{1'b0}};
+    c2_hint_tag  = {TAG_W{1'b0}};
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      if (c2_cand[way] && !taken) begin
+        taken             = 1'b1;
+        c2_cand_pick[way] = 1'b1;
+        c2_hint_idx       = sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W];
+        c2_hint_tag       = sq_sit_tag_c2[way*TAG_W+:TAG_W];
+      end
+    end
+  end
 
   always @(*) begin : p_hint_decode
     integer entry;
@@ -486,15 +508,15 @@ module nas_ldpipe (
   // Searches run in program order, so while no store after the forwarding
   // store is searched every counted store of the thread is that store or
   // older and hidden by its bytes. A count of one with the forwarding store
-  // searched is its own. Every resolved store of the bucket outside its two
-  // ways is older than both, so a forwarding store that is a way hides them.
-  // Way 1 is the older, so only way 0 can lie between way 1 and the load,
-  // and it matters only when it writes one of the load's bytes.
+  // searched is its own. Every resolved plain store of the bucket outside its
+  // ways is older than every way, so a forwarding store that is a way hides
+  // them, unless a way between it and the load writes one of the load's
+  // bytes. The ways are in age order, so those lie at lower positions.
   wire [TAG_W-1:0]                           c2_tail_last;
   wire [TAG_W-1:0]                           c2_search_last;
   wire                                       c2_none_between;
-  wire                                       c2_is_way0;
-  wire                                       c2_is_way1;
+  reg  [SIT_WAYS-1:0]                        c2_way_fwd;
+  reg  [SIT_WAYS-1:0]                        c2_way_clear;
   wire                                       c2_way_exempt;
 
   assign c2_tail_last    = c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1};
@@ -502,9 +524,20 @@ module nas_ldpipe (
   assign c2_none_between = (sq_fp_tag_c2 == c2_tail_last) ||
                            !tag_older(sq_fp_tag_c2, c2_search_last);
 
-  assign c2_is_way0      = c2_way_valid[0] && c2_fp_span[c2_way_idx0] && (sq_fp_tag_c2 == c2_way_tag0);
-  assign c2_is_way1      = c2_way_valid[1] && c2_fp_span[c2_way_idx1] && (sq_fp_tag_c2 == c2_way_tag1);
-  assign c2_way_exempt   = c2_is_way0 || (c2_is_way1 && !c2_way_live[0]);
+  // forwarding store as a way, and the ways younger than each position
+  always @(*) begin : p_way_fwd
+    integer way;
+    reg     younger;
+    younger = 1'b0;
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      c2_way_fwd[way]   = sq_sit_valid_c2[way] && c2_way_is_fp[way] &&
+                          (sq_fp_tag_c2 == sq_sit_tag_c2[way*TAG_W+:TAG_W]);
+      c2_way_clear[way] = !younger;
+      younger           = younger || c2_way_writes[way];
+    end
+  end
+
+  assign c2_way_exempt = |(c2_way_fwd & c2_way_clear);
 
   assign c2_filter_exempt = c2_full_forward &&
                             (!sq_fp_searched_c2 || c2_none_between ||
@@ -539,6 +572,47 @@ module nas_ldpipe (
   assign ldp_fwd_tag_c2   = c2_waits ? (c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1}) :
                                        sq_fp_tag_c2;
 
+  // ---------------------------------------------------------------------------
+  // Way named by a filter wait
+  // ---------------------------------------------------------------------------
+  // A load that waits on the filter names the youngest way that writes its
+  // bytes, other than the store whose compare decided: the FP store, or the
+  // second store of a walk. Its bit is already in the prediction when that
+  // way is the FP or FP1 store, so no hint is raised then. Both choices come
+  // from registered state, and the walk decision only selects between them.
+  wire [SIT_WAYS-1:0]                        c2_walk_left;
+  reg  [SIT_WAYS-1:0]                        c2_walk_pick;
+  reg  [DIST_W-1:0]                          c2_walk_dist;
+  wire                                       c2_wait_named;
+  wire                                       c2_wait_held;
+  wire                                       c2_wait_raise;
+  wire [DIST_W-1:0]                          c2_wait_dist;
+
+  assign c2_walk_left = c2_way_writes & ~(c2_hint_any ? c2_cand_pick : c2_way_is_fp1);
+
+  // distance (store tail - 1 - tag) mod 64
+  always @(*) begin : p_walk_pick
+    integer way;
+    reg     taken;
+    taken        = 1'b0;
+    c2_walk_pick = {SIT_WAYS{1'b0}};
+    c2_walk_dist = {DIST_W{1'b0}};
+    for (way = 0; way < SIT_WAYS; way = way + 1) begin
+      if (c2_walk_left[way] && !taken) begin
+        taken             = 1'b1;
+        c2_walk_pick[way] = 1'b1;
+        c2_walk_dist      = c2_tail_last[DIST_W-1:0] - sq_sit_tag_c2[way*TAG_W+:DIST_W];
+      end
+    end
+  end
+
+  assign c2_wait_named = c2_walk_go ? (|c2_walk_pick) : c2_hint_any;
+  assign c2_wait_held  = c2_walk_go ? (|(c2_walk_pick & (c2_way_is_fp | c2_way_is_fp1))) :
+                                      (|(c2_cand_pick & c2_way_is_fp1));
+  assign c2_wait_raise = c2_wait_named && !c2_wait_held;
+  assign c2_wait_dist  = c2_walk_go ? c2_walk_dist :
+                                      (c2_tail_last[DIST_W-1:0] - c2_hint_tag[DIST_W-1:0]);
+
   // ===========================================================================
   // C3: outcome, merge and alignment
   // ===========================================================================
@@ -557,13 +631,9 @@ module nas_ldpipe (
   reg  [TAG_W-1:0]                           c3_wait_tag_q;
   reg  [DATA_W-1:0]                          c3_forward_data_q;
   reg                                        c3_again_q;
-  reg                                        c3_train_q;
-  reg  [DIST_W-1:0]                          c3_train_dist_q;
+  reg                                        c3_wait_hint_q;
+  reg  [DIST_W-1:0]                          c3_wait_dist_q;
   wire                                       c3_walk_forward;
-  wire [DIST_W-1:0]                          c2_train_dist;
-
-  // distance of the table's candidate, (store tail - 1 - tag) mod 64
-  assign c2_train_dist = c2_tail_last[DIST_W-1:0] - c2_hint_tag[DIST_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -581,8 +651,8 @@ module nas_ldpipe (
       c3_full_forward_q <= 1'b0;
       c3_wait_tag_q     <= {TAG_W{1'b0}};
       c3_again_q        <= 1'b0;
-      c3_train_q        <= 1'b0;
-      c3_train_dist_q   <= {DIST_W{1'b0}};
+      c3_wait_hint_q    <= 1'b0;
+      c3_wait_dist_q    <= {DIST_W{1'b0}};
     end else begin
       c3_valid_q <= c2_first || c3_walk_forward;
       c3_again_q <= c3_walk_forward;
@@ -599,13 +669,13 @@ module nas_ldpipe (
         c3_filter_wait_q  <= c2_filter_wait;
         c3_full_forward_q <= c2_full_forward;
         c3_wait_tag_q     <= c2_wait_tag;
-        c3_train_q        <= c2_hint_any;
-        c3_train_dist_q   <= c2_train_dist;
+        c3_wait_hint_q    <= c2_wait_raise;
+        c3_wait_dist_q    <= c2_wait_dist;
       end else if (c3_walk_forward) begin
         c3_partial_q      <= 1'b0;
         c3_filter_wait_q  <= 1'b0;
         c3_full_forward_q <= 1'b1;
-        c3_train_q        <= 1'b0;
+        c3_wait_hint_q    <= 1'b0;
       end
     end
   end
@@ -750,47 +820,46 @@ module nas_ldpipe (
   assign wb_cause   = c4_cause_q;
 
   // ===========================================================================
-  // Training from a filter wait
+  // Wait hint
   // ===========================================================================
-  // A load that waits for the filter while its table bucket holds an older,
-  // overlapping store other than its FP trains the predictor with that
-  // store's distance. No search may flag such a load when the store's
-  // searches ended before it issued, and then it would wait in every instance.
-  reg                                        c4_train_q;
-  reg  [LQ_IDX_W-1:0]                        c4_train_idx_q;
-  reg  [TID_W-1:0]                           c4_train_thread_q;
-  reg  [ROB_TAG_W-1:0]                       c4_train_rob_tag_q;
-  reg  [DIST_W-1:0]                          c4_train_dist_q;
-  wire                                       c3_train;
-  wire                                       c4_train_kill;
+  // No search flags a load whose store was searched before the load issued,
+  // so without a hint such a load would wait on the filter in every instance.
+  // The hint is raised only for a load that waits on the filter in this issue.
+  reg                                        c4_wait_hint_q;
+  reg  [LQ_IDX_W-1:0]                        c4_wait_idx_q;
+  reg  [TID_W-1:0]                           c4_wait_thread_q;
+  reg  [ROB_TAG_W-1:0]                       c4_wait_rob_tag_q;
+  reg  [DIST_W-1:0]                          c4_wait_dist_q;
+  wire                                       c3_wait_hint;
+  wire                                       c4_wait_kill;
 
-  assign c3_train = c3_pass && !c3_again_q && c3_train_q && !c3_trap_q && !c3_partial &&
-                    c3_filter_wait;
+  assign c3_wait_hint = c3_pass && !c3_again_q && c3_wait_hint_q && !c3_trap_q && !c3_partial &&
+                        c3_filter_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c4_train_q         <= 1'b0;
-      c4_train_idx_q     <= {LQ_IDX_W{1'b0}};
-      c4_train_thread_q  <= {TID_W{1'b0}};
-      c4_train_rob_tag_q <= {ROB_TAG_W{1'b0}};
-      c4_train_dist_q    <= {DIST_W{1'b0}};
+      c4_wait_hint_q    <= 1'b0;
+      c4_wait_idx_q     <= {LQ_IDX_W{1'b0}};
+      c4_wait_thread_q  <= {TID_W{1'b0}};
+      c4_wait_rob_tag_q <= {ROB_TAG_W{1'b0}};
+      c4_wait_dist_q    <= {DIST_W{1'b0}};
     end else begin
-      c4_train_q <= c3_train;
-      if (c3_pass && c3_train_q) begin
-        c4_train_idx_q     <= c3_idx_q;
-        c4_train_thread_q  <= c3_thread_q;
-        c4_train_rob_tag_q <= c3_rob_tag_q;
-        c4_train_dist_q    <= c3_train_dist_q;
+      c4_wait_hint_q <= c3_wait_hint;
+      if (c3_wait_hint) begin
+        c4_wait_idx_q     <= c3_idx_q;
+        c4_wait_thread_q  <= c3_thread_q;
+        c4_wait_rob_tag_q <= c3_rob_tag_q;
+        c4_wait_dist_q    <= c3_wait_dist_q;
       end
     end
   end
 
-  assign c4_train_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
-                                   c4_train_thread_q, c4_train_rob_tag_q);
+  assign c4_wait_kill = flush_hit(alloc_flush_f1, alloc_flush_thread_f1, alloc_flush_rob_tag_f1,
+                                  c4_wait_thread_q, c4_wait_rob_tag_q);
 
-  assign ldp_wait_hint_valid_c4  = c4_train_q && !c4_train_kill;
-  assign ldp_wait_hint_idx_c4    = c4_train_idx_q;
-  assign ldp_wait_hint_thread_c4 = c4_train_thread_q;
-  assign ldp_wait_hint_dist_c4   = c4_train_dist_q;
+  assign ldp_wait_hint_valid_c4  = c4_wait_hint_q && !c4_wait_kill;
+  assign ldp_wait_hint_idx_c4    = c4_wait_idx_q;
+  assign ldp_wait_hint_thread_c4 = c4_wait_thread_q;
+  assign ldp_wait_hint_dist_c4   = c4_wait_dist_q;
 
 endmodule
