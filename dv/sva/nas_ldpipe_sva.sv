@@ -44,6 +44,11 @@ module nas_ldpipe_sva (
     sq_sit_valid_c2,
     sq_sit_idx_c2,
     sq_sit_tag_c2,
+    sq_sit_mask_c2,
+    sq_sit_ptag_c2,
+    sq_fp_tag_c2,
+    c2_word_q,
+    c2_mask_q,
     c2_fp_q,
     c2_store_tail_q,
     c2_hint_q,
@@ -57,7 +62,19 @@ module nas_ldpipe_sva (
     c2_valid_q,
     c2_fp1_q,
     c2_walk_go,
+    c2_walk_fp,
     c2_walk_q,
+    c2_first,
+    c2_pass,
+    c2_way_exempt,
+    c2_wait_named,
+    c2_wait_raise,
+    c2_wait_dist,
+    c3_wait_hint_q,
+    ldp_wait_hint_valid_c4,
+    ldp_wait_hint_idx_c4,
+    ldp_wait_hint_thread_c4,
+    ldp_wait_hint_dist_c4,
     c2_full_forward,
     c2_partial,
     c2_waits,
@@ -115,6 +132,11 @@ module nas_ldpipe_sva (
   input  logic [SIT_WAYS-1:0]                 sq_sit_valid_c2;
   input  logic [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
   input  logic [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
+  input  logic [SIT_WAYS*MASK_W-1:0]          sq_sit_mask_c2;
+  input  logic [SIT_WAYS*SIT_PTAG_W-1:0]      sq_sit_ptag_c2;
+  input  logic [TAG_W-1:0]                    sq_fp_tag_c2;
+  input  logic [WORD_ADDR_W-1:0]              c2_word_q;
+  input  logic [MASK_W-1:0]                   c2_mask_q;
   input  logic [SQ_ENTRIES-1:0]               c2_fp_q;
   input  logic [TAG_W-1:0]                    c2_store_tail_q;
   input  logic                                c2_hint_q;
@@ -128,7 +150,19 @@ module nas_ldpipe_sva (
   input  logic                                c2_valid_q;
   input  logic [SQ_ENTRIES-1:0]               c2_fp1_q;
   input  logic                                c2_walk_go;
+  input  logic [SQ_ENTRIES-1:0]               c2_walk_fp;
   input  logic                                c2_walk_q;
+  input  logic                                c2_first;
+  input  logic                                c2_pass;
+  input  logic                                c2_way_exempt;
+  input  logic                                c2_wait_named;
+  input  logic                                c2_wait_raise;
+  input  logic [DIST_W-1:0]                   c2_wait_dist;
+  input  logic                                c3_wait_hint_q;
+  input  logic                                ldp_wait_hint_valid_c4;
+  input  logic [LQ_IDX_W-1:0]                 ldp_wait_hint_idx_c4;
+  input  logic [TID_W-1:0]                    ldp_wait_hint_thread_c4;
+  input  logic [DIST_W-1:0]                   ldp_wait_hint_dist_c4;
   input  logic                                c2_full_forward;
   input  logic                                c2_partial;
   input  logic                                c2_waits;
@@ -217,34 +251,188 @@ module nas_ldpipe_sva (
                    c4_cancel_q |-> $past(c2_walk_q && (c2_full_forward || c2_partial)));
 
   // ---------------------------------------------------------------------------
+  // Table ways by their stored tags
+  // ---------------------------------------------------------------------------
+  // The references below age the ways by their tags, not by their positions,
+  // so they do not rest on the way order that the pipe relies on.
+  logic [SIT_PTAG_W-1:0]  load_ptag;
+  logic [SIT_WAYS-1:0]    way_writes;
+  logic [SIT_WAYS-1:0]    way_at_fp;
+  logic [SIT_WAYS-1:0]    way_at_fp1;
+  logic [SIT_WAYS-1:0]    way_at_first_fp;
+  logic [SIT_WAYS-1:0]    way_at_decider;
+  logic [SQ_ENTRIES-1:0]  fp_past_q;
+  logic [SQ_ENTRIES-1:0]  decider;
+  logic                   ways_ordered;
+
+  wire unused_word;
+  assign unused_word = ^{c2_word_q[WORD_ADDR_W-1:SIT_PTAG_LSB+SIT_PTAG_W], c2_word_q[SIT_PTAG_LSB-1:0]};
+
+  always_ff @(posedge clk) fp_past_q <= c2_fp_q;
+
+  function automatic logic [TAG_W-1:0] way_tag(input int way);
+    return sq_sit_tag_c2[way*TAG_W+:TAG_W];
+  endfunction
+
+  function automatic logic [SQ_IDX_W-1:0] way_idx(input int way);
+    return sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W];
+  endfunction
+
+  function automatic logic names(input logic [SQ_ENTRIES-1:0] onehot, input int way);
+    return (int'(way_idx(way)) < SQ_ENTRIES) && onehot[way_idx(way)];
+  endfunction
+
+  // the store that decides a load's compare: FP, or the second store of a walk
+  assign decider = c2_walk_go ? c2_walk_fp : c2_fp_q;
+
+  always_comb begin
+    load_ptag    = c2_word_q[SIT_PTAG_LSB+:SIT_PTAG_W];
+    ways_ordered = 1'b1;
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      way_writes[w]      = sq_sit_valid_c2[w] && tag_older(way_tag(w), c2_store_tail_q) &&
+                           (sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W] == load_ptag) &&
+                           ((sq_sit_mask_c2[w*MASK_W+:MASK_W] & c2_mask_q) != '0);
+      way_at_fp[w]       = names(c2_fp_q, w);
+      way_at_fp1[w]      = names(c2_fp1_q, w);
+      way_at_first_fp[w] = names(fp_past_q, w);
+      way_at_decider[w]  = names(decider, w);
+      for (int v = w + 1; v < SIT_WAYS; v++) begin
+        if (sq_sit_valid_c2[w] && sq_sit_valid_c2[v] && !tag_older(way_tag(v), way_tag(w))) begin
+          ways_ordered = 1'b0;
+        end
+      end
+    end
+  end
+
+  // youngest way of a set, by tag
+  function automatic int youngest(input logic [SIT_WAYS-1:0] ways);
+    int pick;
+    pick = -1;
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (ways[w] && (pick < 0 || tag_older(way_tag(pick), way_tag(w)))) pick = w;
+    end
+    return pick;
+  endfunction
+
+  // Of any two valid ways the lower position holds the younger store
+  a_way_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (c2_valid_q || c2_walk_q) |-> ways_ordered);
+
+  // ---------------------------------------------------------------------------
   // Second candidate by address
   // ---------------------------------------------------------------------------
+  // The ways hold from the FP compare to the walk cycle, since the pipe reads
+  // nothing in between, and the FP of the first cycle is the past c2_fp_q.
+  // Functions that read the ways are called here only, since an assertion
+  // would not sample what they read.
+  int               hint_way;
+  int               first_choice;
+  logic [TAG_W-1:0] first_tag;
+
+  always_comb begin
+    first_choice = youngest(way_writes & ~way_at_first_fp);
+    first_tag    = (first_choice >= 0) ? way_tag(first_choice) : '0;
+    hint_way     = -1;
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (sq_sit_valid_c2[w] && names(ldp_fp_c2, w) && way_tag(w) == c2_hint_tag_q) hint_way = w;
+    end
+  end
+
   a_hint_event :
   assert property (@(posedge clk) disable iff (!rst_n) ldp_hint_event == c2_hint_q);
 
   a_hint_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) c2_hint_q |-> c2_walk_q);
 
-  // the candidate is a way of the load's bucket, older than the load and not
-  // its FP store, and the compare reads the entry that way names
-  a_hint_way :
+  // the candidate is a valid way of the load's bucket, older than the load,
+  // not its FP store, with its partial tag and a byte of its mask, and the
+  // compare reads the entry that way names
+  a_hint_rules :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c2_hint_q |->
-                   (sq_sit_valid_c2[0] && ldp_fp_c2[sq_sit_idx_c2[0+:SQ_IDX_W]] &&
-                    c2_hint_tag_q == sq_sit_tag_c2[0+:TAG_W]) ||
-                   (sq_sit_valid_c2[1] && ldp_fp_c2[sq_sit_idx_c2[SQ_IDX_W+:SQ_IDX_W]] &&
-                    c2_hint_tag_q == sq_sit_tag_c2[TAG_W+:TAG_W]));
+                   c2_hint_q |-> $onehot(ldp_fp_c2) && hint_way >= 0 &&
+                                 way_writes[hint_way] && !way_at_first_fp[hint_way] &&
+                                 tag_older(c2_hint_tag_q, c2_store_tail_q) &&
+                                 (fp_past_q & ldp_fp_c2) == '0);
 
-  a_hint_older :
+  // no younger way that meets the rules was passed over
+  a_hint_youngest :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c2_hint_q |-> tag_older(c2_hint_tag_q, c2_store_tail_q) &&
-                                 ($past(c2_fp_q) & ldp_fp_c2) == '0);
+                   c2_hint_q |-> first_choice >= 0 && first_tag == c2_hint_tag_q);
 
-  // the table keeps way 0 the younger
-  a_way_order :
+  // a walk takes FP1 only when no way meets the rules
+  a_hint_else_fp1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (c2_valid_q || c2_walk_q) && (&sq_sit_valid_c2) |->
-                   tag_older(sq_sit_tag_c2[TAG_W+:TAG_W], sq_sit_tag_c2[0+:TAG_W]));
+                   c2_walk_q && !c2_hint_q |-> first_choice < 0);
+
+  // ---------------------------------------------------------------------------
+  // Exemption of a forwarding store that is a way
+  // ---------------------------------------------------------------------------
+  // The compared store is a way by SQ index and stored tag, and no other way
+  // younger than it and older than the load writes one of the load's bytes.
+  logic way_exempt_ref;
+
+  always_comb begin
+    way_exempt_ref = 1'b0;
+    for (int f = 0; f < SIT_WAYS; f++) begin
+      logic clear;
+      clear = 1'b1;
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        if (w != f && way_writes[w] && tag_older(way_tag(f), way_tag(w))) clear = 1'b0;
+      end
+      if (sq_sit_valid_c2[f] && way_at_fp[f] && way_tag(f) == sq_fp_tag_c2 && clear) begin
+        way_exempt_ref = 1'b1;
+      end
+    end
+  end
+
+  a_way_exempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_pass |-> c2_way_exempt == way_exempt_ref);
+
+  // ---------------------------------------------------------------------------
+  // Wait hint
+  // ---------------------------------------------------------------------------
+  // The youngest way that writes the load's bytes, other than the store whose
+  // compare decides, is named. A hint is raised unless that way is the FP or
+  // FP1 store.
+  int                  wait_way;
+  logic                wait_raise_ref;
+  logic [DIST_W-1:0]   wait_dist_ref;
+  logic [TAG_W-1:0]    tail_last;
+
+  assign tail_last = c2_store_tail_q - 1'b1;
+
+  always_comb begin
+    wait_way       = youngest(way_writes & ~way_at_decider);
+    wait_raise_ref = (wait_way >= 0) && !way_at_fp[wait_way] && !way_at_fp1[wait_way];
+    wait_dist_ref  = (wait_way >= 0) ? DIST_W'(tail_last - way_tag(wait_way)) : '0;
+  end
+
+  a_wait_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_first |-> c2_wait_named == (wait_way >= 0) &&
+                                c2_wait_raise == wait_raise_ref &&
+                                (!wait_raise_ref || c2_wait_dist == wait_dist_ref));
+
+  // raised at c4 for a load whose outcome at c3 is a filter wait
+  a_wait_hint_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_wait_hint_valid_c4 |->
+                   $past(ldp_res_valid_c3 && (ldp_res_kind_c3 == RES_WAIT_DRAIN) && c3_wait_hint_q) &&
+                   $past(c2_first && c2_wait_raise, 2) &&
+                   ldp_wait_hint_idx_c4 == $past(ldp_res_idx_c3) &&
+                   ldp_wait_hint_thread_c4 == $past(c3_thread_q) &&
+                   ldp_wait_hint_dist_c4 == $past(c2_wait_dist, 2));
+
+  a_wait_hint_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_res_valid_c3 && (ldp_res_kind_c3 == RES_WAIT_DRAIN) && c3_wait_hint_q |=>
+                   ldp_wait_hint_valid_c4 || killed($past(c3_thread_q), $past(c3_rob_tag_q)));
+
+  a_wait_hint_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldp_wait_hint_valid_c4 |-> !killed($past(c3_thread_q), $past(c3_rob_tag_q)));
 
   // ---------------------------------------------------------------------------
   // Grant parity of the pipe
