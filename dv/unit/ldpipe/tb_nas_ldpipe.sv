@@ -99,12 +99,12 @@ module tb_nas_ldpipe;
   wire  [TID_W-1:0]                  ldp_wait_hint_thread_c4;
   wire  [DIST_W-1:0]                 ldp_wait_hint_dist_c4;
 
-  // The store index table names no way in this test, so every walk takes FP1.
-  wire  [SIT_WAYS-1:0]               sq_sit_valid_c2 = '0;
-  wire  [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2   = '0;
-  wire  [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2   = '0;
-  wire  [SIT_WAYS*MASK_W-1:0]        sq_sit_mask_c2  = '0;
-  wire  [SIT_WAYS*SIT_PTAG_W-1:0]    sq_sit_ptag_c2  = '0;
+  // store index table ways of the load in c2, held over its walk
+  logic [SIT_WAYS-1:0]               sq_sit_valid_c2;
+  logic [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2;
+  logic [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2;
+  logic [SIT_WAYS*MASK_W-1:0]        sq_sit_mask_c2;
+  logic [SIT_WAYS*SIT_PTAG_W-1:0]    sq_sit_ptag_c2;
 
   nas_ldpipe #(
       .PIPE_ID(PIPE)
@@ -273,6 +273,18 @@ module tb_nas_ldpipe;
     bit                   walk;
     bit [FILTER_CNT_W-1:0] fcnt;
     bit                   again;
+    bit                   way_v    [SIT_WAYS];
+    bit [SQ_IDX_W-1:0]    way_idx  [SIT_WAYS];
+    bit [TAG_W-1:0]       way_tag  [SIT_WAYS];
+    bit [MASK_W-1:0]      way_mask [SIT_WAYS];
+    bit [SIT_PTAG_W-1:0]  way_ptag [SIT_WAYS];
+    bit [SQ_ENTRIES-1:0]  walk_fp;
+    bit                   cand;
+    bit [TAG_W-1:0]       cand_tag;
+    bit                   hint;
+    bit                   hint_held;
+    bit                   hint_held_fp;
+    bit [DIST_W-1:0]      hint_dist;
   } ld_rec_t;
 
   typedef struct {
@@ -290,6 +302,16 @@ module tb_nas_ldpipe;
   ld_rec_t wkr;
   bit      skip_next;
   wb_rec_t c4r;
+
+  typedef struct {
+    bit                   v;
+    bit [LQ_IDX_W-1:0]    idx;
+    bit [TID_W-1:0]       thr;
+    bit [ROB_TAG_W-1:0]   rob;
+    bit [DIST_W-1:0]      distance;
+  } hint_rec_t;
+
+  hint_rec_t h4r;
   bit      req_d1, req_d2;
 
   int errors;
@@ -302,6 +324,10 @@ module tb_nas_ldpipe;
   int cnt_walk, cnt_walk_fwd, cnt_walk_partial, cnt_walk_none, cnt_walk_cancel, cnt_walk_exempt;
   int cnt_walk_kill, cnt_walk_atomic;
   int cnt_wait_hit_c2;
+  int cnt_cand_way[SIT_WAYS];
+  int cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out;
+  int cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked;
+  int cnt_hint, cnt_hint_held_fp, cnt_hint_held_fp1, cnt_hint_walk, cnt_hint_kill;
 
   // ===========================================================================
   // Reference functions
@@ -351,6 +377,114 @@ module tb_nas_ldpipe;
   function automatic bit [TAG_W-1:0] tag_near(bit [TAG_W-1:0] base, int lo, int hi);
     return TAG_W'(int'(base) + $urandom_range(hi - lo) + lo + 128);
   endfunction
+
+  // ===========================================================================
+  // Store index table ways
+  // ===========================================================================
+  function automatic bit [SIT_PTAG_W-1:0] ptag_of(bit [PA_W-1:0] addr);
+    return addr[WORD_OFS_W+SIT_PTAG_LSB+:SIT_PTAG_W];
+  endfunction
+
+  // valid, older than the load, of its partial tag and with one of its bytes
+  function automatic bit way_writes(ld_rec_t r, int w);
+    return r.way_v[w] && tag_older_ref(r.way_tag[w], r.tail) &&
+           r.way_ptag[w] == ptag_of(r.addr) && (r.way_mask[w] & r.mask) != 0;
+  endfunction
+
+  function automatic bit way_names(ld_rec_t r, int w, bit [SQ_ENTRIES-1:0] onehot);
+    return int'(r.way_idx[w]) < SQ_ENTRIES && onehot[r.way_idx[w]];
+  endfunction
+
+  // the youngest of a set of ways by tag, or -1
+  function automatic int youngest_way(ld_rec_t r, bit [SIT_WAYS-1:0] set);
+    int pick;
+    pick = -1;
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (set[w] && (pick < 0 || tag_older_ref(r.way_tag[pick], r.way_tag[w]))) pick = w;
+    end
+    return pick;
+  endfunction
+
+  // the way that is the store at entry e with tag, or -1
+  function automatic int way_of(ld_rec_t r, int e, bit [TAG_W-1:0] tag);
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (r.way_v[w] && int'(r.way_idx[w]) == e && r.way_tag[w] == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  // ways younger than way f and older than the load: those that write the
+  // load's bytes, and those of its partial tag that write none of them
+  function automatic bit ways_between(ld_rec_t r, int f, bit other_bytes);
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      if (w != f && r.way_v[w] && tag_older_ref(r.way_tag[f], r.way_tag[w]) &&
+          tag_older_ref(r.way_tag[w], r.tail) && r.way_ptag[w] == ptag_of(r.addr) &&
+          (((r.way_mask[w] & r.mask) != 0) != other_bytes)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit way_exempt_ref(ld_rec_t r, int e, bit [TAG_W-1:0] tag);
+    int f;
+    f = way_of(r, e, tag);
+    return f >= 0 && !ways_between(r, f, 1'b0);
+  endfunction
+
+  task automatic count_way_exempt(ld_rec_t r, int e, bit [TAG_W-1:0] tag, bit as_way);
+    int f;
+    f = way_of(r, e, tag);
+    if (as_way) begin
+      cnt_way_exempt++;
+      if (ways_between(r, f, 1'b1)) cnt_way_exempt_between++;
+    end else if (f >= 0) begin
+      cnt_way_blocked++;
+    end
+  endtask
+
+  // Ways in age order, way 0 the youngest, with gaps, some younger than the
+  // load, and indexes, partial tags and masks aimed at the load and its FP
+  // and FP1 entries.
+  task automatic draw_ways(ref ld_rec_t r);
+    int back;
+    int fp_e, fp1_e;
+    fp_e  = (r.fp != 0) ? $clog2(r.fp) : -1;
+    fp1_e = (r.fp1 != 0) ? $clog2(r.fp1) : -1;
+    back  = $urandom_range(10) - 5;
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      bit clash;
+      r.way_v[w]   = ($urandom_range(99) < 70);
+      r.way_tag[w] = TAG_W'(int'(r.tail) - back + 128);
+      back         = back + $urandom_range(12, 1);
+      case ($urandom_range(9))
+        0, 1:    r.way_idx[w] = (fp_e >= 0) ? SQ_IDX_W'(fp_e) : SQ_IDX_W'($urandom_range(SQ_ENTRIES - 1));
+        2, 3:    r.way_idx[w] = (fp1_e >= 0) ? SQ_IDX_W'(fp1_e) : SQ_IDX_W'($urandom_range(SQ_ENTRIES - 1));
+        default: r.way_idx[w] = SQ_IDX_W'($urandom_range(SQ_ENTRIES - 1));
+      endcase
+      // no two valid ways name one entry
+      clash = 1'b0;
+      for (int v = 0; v < w; v++) if (r.way_v[v] && r.way_idx[v] == r.way_idx[w]) clash = 1'b1;
+      if (clash) r.way_v[w] = 1'b0;
+      r.way_ptag[w] = ($urandom_range(99) < 75) ? ptag_of(r.addr) : SIT_PTAG_W'($urandom);
+      case ($urandom_range(3))
+        0:       r.way_mask[w] = r.mask | MASK_W'($urandom);
+        1:       r.way_mask[w] = r.mask & MASK_W'($urandom);
+        2:       r.way_mask[w] = MASK_W'($urandom);
+        default: r.way_mask[w] = ~r.mask & MASK_W'($urandom);
+      endcase
+    end
+  endtask
+
+  task automatic drive_ways(ld_rec_t r, bit any);
+    for (int w = 0; w < SIT_WAYS; w++) begin
+      sq_sit_valid_c2[w]                         = any && r.way_v[w];
+      sq_sit_idx_c2[w*SQ_IDX_W+:SQ_IDX_W]        = any ? r.way_idx[w] : '0;
+      sq_sit_tag_c2[w*TAG_W+:TAG_W]              = any ? r.way_tag[w] : '0;
+      sq_sit_mask_c2[w*MASK_W+:MASK_W]           = any ? r.way_mask[w] : '0;
+      sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W]   = any ? r.way_ptag[w] : '0;
+    end
+  endtask
 
   // ===========================================================================
   // Stimulus for one cycle
@@ -443,9 +577,13 @@ module tb_nas_ldpipe;
     // SQ entry read by the load now in c2, biased towards a match. The FP
     // store of a load with an FP1 is more often at another word, and the FP1
     // store of a walking load is drawn like an FP store.
+    // The table registers hold over a walk, so a walking load keeps its ways.
+    if (!wkr.v && c2r.v) draw_ways(c2r);
+    drive_ways(wkr.v ? wkr : c2r, wkr.v || c2r.v);
+
     tail = wkr.v ? wkr.tail : c2r.tail;
     for (int i = 0; i < SQ_ENTRIES; i++) begin
-      if (wkr.v ? wkr.fp1[i] : c2r.fp[i]) begin
+      if (wkr.v ? wkr.walk_fp[i] : c2r.fp[i]) begin
         bit [TID_W-1:0]       thr;
         bit [PA_W-1:0]        addr;
         bit [MASK_W-1:0]      mask;
@@ -468,6 +606,17 @@ module tb_nas_ldpipe;
         sq_cmp[i]  = ($urandom_range(99) < 90);
         sq_srch[i] = 1'($urandom);
         sq_atom[i] = ($urandom_range(99) < 15);
+        // An entry named by a way mostly still holds the way's store, and a
+        // table candidate is read where its entry may have been reused.
+        if (wkr.v && wkr.cand) begin
+          if ($urandom_range(99) < 85) sq_tg[i] = wkr.cand_tag;
+        end else if (!wkr.v) begin
+          for (int w = 0; w < SIT_WAYS; w++) begin
+            if (c2r.way_v[w] && int'(c2r.way_idx[w]) == i && $urandom_range(99) < 85) begin
+              sq_tg[i] = c2r.way_tag[w];
+            end
+          end
+        end
       end
     end
 
@@ -542,6 +691,11 @@ module tb_nas_ldpipe;
     bit [DATA_W-1:0] word;
     ld_rec_t         n3;
     wb_rec_t         n4;
+    hint_rec_t       nh4;
+    bit              as_way, w_as_way, ptag_passed, stale;
+    bit [SIT_WAYS-1:0] cand_set, hint_set;
+    bit [SQ_ENTRIES-1:0] decider;
+    int              cw, hw;
 
     // A2 write
     exp = a2r.v && entry_ok_ref(a2r.idx, a2r.thr, a2r.rob) && !killed_ref(a2r.thr, a2r.rob);
@@ -586,7 +740,8 @@ module tb_nas_ldpipe;
 
     // C2 compare and filter, or the FP1 compare of a walking load
     if (wkr.v) begin
-      check("walk fp", ldp_fp_c2 == wkr.fp1);
+      check("walk fp", ldp_fp_c2 == wkr.walk_fp);
+      check("hint event", ldp_hint_event == wkr.cand);
       check("walk cmp event", ldp_sq_cmp_event);
       check("walk event", ldp_walk_event);
       check("no c2 load beside a walk", !c2r.v);
@@ -594,6 +749,7 @@ module tb_nas_ldpipe;
       check("fp", ldp_fp_c2 == ((c2r.v && !c2r.trap) ? c2r.fp : '0));
       check("cmp event", ldp_sq_cmp_event == (c2r.v && !c2r.trap && c2r.fp != 0));
       check("no walk event", !ldp_walk_event);
+      check("no hint event", !ldp_hint_event);
     end
     if (ldp_sq_cmp_event) cnt_cmp++;
     exp = c2r.v && !killed_ref(c2r.thr, c2r.rob);
@@ -632,13 +788,49 @@ module tb_nas_ldpipe;
     sptr        = sq_search_ptr[c2r.thr*TAG_W+:TAG_W];
     stores_left = tag_older_ref(head, c2r.tail);
     between     = ftag != c2r.tail - 1'b1 && tag_older_ref(ftag, sptr - 1'b1);
-    exempt      = n3.full && (!sq_fp_searched_c2 || !between || sq_filt_cnt_c2 == 1);
+    as_way      = c2r.v && !c2r.trap && c2r.fp != 0 && way_exempt_ref(c2r, $clog2(c2r.fp), ftag);
+    exempt      = n3.full && (!sq_fp_searched_c2 || !between || sq_filt_cnt_c2 == 1 || as_way);
     n3.fwait    = !c2r.trap && sq_filt_cnt_c2 != 0 && stores_left && !exempt;
     if (exp && n3.full && sq_filt_cnt_c2 != 0 && stores_left) begin
       if (!sq_fp_searched_c2) cnt_exempt_unsearched++;
       else if (!between) cnt_exempt_none_between++;
       else if (sq_filt_cnt_c2 == 1) cnt_exempt_single++;
+      else count_way_exempt(c2r, $clog2(c2r.fp), ftag, as_way);
     end
+
+    // Second candidate by address, the youngest way that writes the load's
+    // bytes and is not its FP store, and the wait hint of the load
+    cand_set = '0;
+    for (int w = 0; w < SIT_WAYS; w++) cand_set[w] = way_writes(c2r, w) && !way_names(c2r, w, c2r.fp);
+    cw          = youngest_way(c2r, cand_set);
+    n3.cand     = n3.walk && cw >= 0;
+    n3.cand_tag = (cw >= 0) ? c2r.way_tag[cw] : '0;
+    n3.walk_fp  = !n3.walk ? '0 : (cw >= 0) ? (SQ_ENTRIES'(1) << c2r.way_idx[cw]) : c2r.fp1;
+    if (n3.walk) begin
+      // a way of another word that would be the candidate but for its tag
+      for (int w = 0; w < SIT_WAYS; w++) begin
+        if (c2r.way_v[w] && tag_older_ref(c2r.way_tag[w], c2r.tail) &&
+            (c2r.way_mask[w] & c2r.mask) != 0 && !way_names(c2r, w, c2r.fp) &&
+            c2r.way_ptag[w] != ptag_of(c2r.addr) &&
+            (cw < 0 || tag_older_ref(c2r.way_tag[cw], c2r.way_tag[w]))) begin
+          ptag_passed = 1'b1;
+        end
+      end
+      if (ptag_passed) cnt_ptag_ruled_out++;
+      if (cw >= 0) begin
+        cnt_cand_way[cw]++;
+        if (c2r.fp1 != 0 && !way_names(c2r, cw, c2r.fp1)) cnt_cand_over_fp1++;
+      end
+    end
+    decider = n3.walk ? n3.walk_fp : ((c2r.v && !c2r.trap) ? c2r.fp : '0);
+    hint_set = '0;
+    for (int w = 0; w < SIT_WAYS; w++) hint_set[w] = way_writes(c2r, w) && !way_names(c2r, w, decider);
+    hw = youngest_way(c2r, hint_set);
+    n3.hint_held = hw >= 0 && !c2r.trap &&
+                   (way_names(c2r, hw, c2r.fp) || way_names(c2r, hw, c2r.fp1));
+    n3.hint_held_fp = n3.hint_held && way_names(c2r, hw, c2r.fp);
+    n3.hint      = hw >= 0 && !n3.hint_held;
+    n3.hint_dist = (hw >= 0) ? DIST_W'(c2r.tail - 1'b1 - c2r.way_tag[hw]) : '0;
     n3.wtag = n3.partial ? ftag + 1'b1 : (tag_older_ref(sptr, c2r.tail) ? sptr : c2r.tail);
     // a walking load reports from its FP1 compare
     if (!wkr.v) check("fwd valid", ldp_fwd_valid_c2 == (exp && !n3.walk));
@@ -665,9 +857,11 @@ module tb_nas_ldpipe;
     w_tag     = '0;
     w_data    = '0;
     if (wkr.v) begin
-      e = $clog2(wkr.fp1);
+      e = $clog2(wkr.walk_fp);
+      // a table candidate is compared only while its entry holds the way's store
+      stale = wkr.cand && sq_tg[e] != wkr.cand_tag;
       match = sq_v[e] && sq_thr[e] == wkr.thr && tag_older_ref(sq_tg[e], wkr.tail) &&
-              sq_cmp[e] && sq_word[e] == wkr.addr[PA_W-1:3];
+              sq_cmp[e] && sq_word[e] == wkr.addr[PA_W-1:3] && !stale;
       covered = 1'b1;
       overlap = 1'b0;
       for (int b = 0; b < 8; b++) begin
@@ -680,7 +874,14 @@ module tb_nas_ldpipe;
       if (!killed_ref(wkr.thr, wkr.rob) && match && overlap && sq_atom[e]) cnt_walk_atomic++;
       between   = sq_tg[e] != wkr.tail - 1'b1 &&
                   tag_older_ref(sq_tg[e], sq_search_ptr[wkr.thr*TAG_W+:TAG_W] - 1'b1);
-      w_exempt  = w_full && (!sq_fp_searched_c2 || !between || wkr.fcnt == 1);
+      w_as_way  = way_exempt_ref(wkr, e, sq_tg[e]);
+      w_exempt  = w_full && (!sq_fp_searched_c2 || !between || wkr.fcnt == 1 || w_as_way);
+      if (!killed_ref(wkr.thr, wkr.rob) && w_full && wkr.fcnt != 0 &&
+          tag_older_ref(alloc_sq_head_tag[wkr.thr*TAG_W+:TAG_W], wkr.tail) &&
+          sq_fp_searched_c2 && between && wkr.fcnt != 1) begin
+        count_way_exempt(wkr, e, sq_tg[e], w_as_way);
+      end
+      if (wkr.cand && stale) cnt_cand_stale++;
       w_tag     = sq_tg[e];
       w_data    = sq_dat[e];
       cnt_walk++;
@@ -700,7 +901,18 @@ module tb_nas_ldpipe;
     exp = c3r.v && !killed_ref(c3r.thr, c3r.rob);
     if (c3r.v && killed_ref(c3r.thr, c3r.rob)) cnt_kill_c3++;
     check("res valid", ldp_res_valid_c3 == (exp && !c3r.again));
-    check("no training without a table way", !ldp_wait_hint_valid_c4);
+    // wait hint of the load that waited on the filter in c3 a cycle ago
+    exp = h4r.v && !killed_ref(h4r.thr, h4r.rob);
+    if (h4r.v && !exp) cnt_hint_kill++;
+    check("wait hint valid", ldp_wait_hint_valid_c4 == exp);
+    if (exp) begin
+      cnt_hint++;
+      check("wait hint idx", ldp_wait_hint_idx_c4 == h4r.idx);
+      check("wait hint thread", ldp_wait_hint_thread_c4 == h4r.thr);
+      check($sformatf("wait hint dist %0d exp %0d", ldp_wait_hint_dist_c4, h4r.distance),
+            ldp_wait_hint_dist_c4 == h4r.distance);
+    end
+    exp = c3r.v && !killed_ref(c3r.thr, c3r.rob);
     if (c3r.walk) check("walk record", wkr.v && wkr.idx == c3r.idx);
     partial = c3r.partial || (c3r.walk && w_partial);
     fwait   = c3r.fwait && !(c3r.walk && w_exempt);
@@ -735,6 +947,7 @@ module tb_nas_ldpipe;
       if (ldp_fwd_event) cnt_fwd++;
       if (c3r.walk) begin
         if (w_full && kind == RES_BOUND) cnt_walk_fwd++;
+        if (w_full && kind == RES_BOUND && c3r.cand) cnt_cand_fwd++;
         if (w_partial) cnt_walk_partial++;
         if (!w_full && !w_partial) cnt_walk_none++;
         if (w_exempt && c3r.fwait && kind == RES_BOUND) cnt_walk_exempt++;
@@ -749,8 +962,19 @@ module tb_nas_ldpipe;
           again.fdata = w_data;
         end
       end
+      // a filter wait raises the hint chosen at the first compare
+      nh4 = '{default: '0};
+      if (kind == RES_WAIT_DRAIN && c3r.hint) begin
+        nh4 = '{1'b1, c3r.idx, c3r.thr, c3r.rob, c3r.hint_dist};
+        if (c3r.walk) cnt_hint_walk++;
+      end
+      if (kind == RES_WAIT_DRAIN && c3r.hint_held) begin
+        if (c3r.hint_held_fp) cnt_hint_held_fp++;
+        else cnt_hint_held_fp1++;
+      end
     end else begin
       check("fwd event without result", !ldp_fwd_event);
+      nh4 = '{default: '0};
     end
     if (exp && c3_early) begin
       check("write outcome", c3r.walk || c3r.again || kind == RES_BOUND || kind == RES_TRAP);
@@ -787,6 +1011,7 @@ module tb_nas_ldpipe;
     a1r.v = a0r.v && entry_ok_ref(a0r.idx, a0r.thr, a0r.rob) && !killed_ref(a0r.thr, a0r.rob);
     check("c3 taken once", !(n3.v && again.v));
     c4r   = n4;
+    h4r   = nh4;
     c3r   = again.v ? again : n3;
     wkr   = n3.walk ? n3 : '{default: '0};
     skip_next = c1r.v && c1r.fp1 != 0;
@@ -808,6 +1033,7 @@ module tb_nas_ldpipe;
     c2r = '{default: '0};
     c3r = '{default: '0};
     c4r = '{default: '0};
+    h4r = '{default: '0};
     wkr = '{default: '0};
     skip_next = 1'b0;
     req_d1 = 1'b0;
@@ -868,6 +1094,18 @@ module tb_nas_ldpipe;
              cnt_lr_misalign, cnt_atomic_wait, cnt_walk_atomic);
     check("atomic case not reached", cnt_lr_misalign > 0 && cnt_atomic_wait > 0 &&
           cnt_walk_atomic > 0);
+    $display("table candidates by way 0 to %0d: %p, forwards %0d, entry reused %0d, taken over FP1 %0d, way of another word passed %0d",
+             SIT_WAYS - 1, cnt_cand_way, cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out);
+    $display("way exemptions %0d (ways writing other bytes between %0d), refused by a way between %0d",
+             cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked);
+    $display("wait hints %0d (walking loads %0d, killed in c4 %0d), held as FP %0d, as FP1 %0d",
+             cnt_hint, cnt_hint_walk, cnt_hint_kill, cnt_hint_held_fp, cnt_hint_held_fp1);
+    for (int w = 0; w < SIT_WAYS; w++) check($sformatf("candidate way %0d not reached", w), cnt_cand_way[w] > 0);
+    check("table case not reached", cnt_cand_fwd > 0 && cnt_cand_stale > 0 && cnt_cand_over_fp1 > 0 &&
+          cnt_ptag_ruled_out > 0 && cnt_way_exempt > 0 && cnt_way_exempt_between > 0 &&
+          cnt_way_blocked > 0);
+    check("wait hint case not reached", cnt_hint > 0 && cnt_hint_walk > 0 && cnt_hint_kill > 0 &&
+          cnt_hint_held_fp > 0 && cnt_hint_held_fp1 > 0);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
