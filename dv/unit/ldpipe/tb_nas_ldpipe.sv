@@ -325,6 +325,7 @@ module tb_nas_ldpipe;
   int cnt_walk_kill, cnt_walk_atomic;
   int cnt_wait_hit_c2;
   int cnt_cand_way[SIT_WAYS];
+  string ways_text;
   int cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out;
   int cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked;
   int cnt_hint, cnt_hint_held_fp, cnt_hint_held_fp1, cnt_hint_walk, cnt_hint_kill;
@@ -1094,8 +1095,10 @@ module tb_nas_ldpipe;
              cnt_lr_misalign, cnt_atomic_wait, cnt_walk_atomic);
     check("atomic case not reached", cnt_lr_misalign > 0 && cnt_atomic_wait > 0 &&
           cnt_walk_atomic > 0);
-    $display("table candidates by way 0 to %0d: %p, forwards %0d, entry reused %0d, taken over FP1 %0d, way of another word passed %0d",
-             SIT_WAYS - 1, cnt_cand_way, cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out);
+    ways_text = "";
+    for (int w = 0; w < SIT_WAYS; w++) ways_text = {ways_text, $sformatf(" %0d", cnt_cand_way[w])};
+    $display("table candidates by way position%s, forwards %0d, entry reused %0d, taken over FP1 %0d, way of another word passed %0d",
+             ways_text, cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out);
     $display("way exemptions %0d (ways writing other bytes between %0d), refused by a way between %0d",
              cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked);
     $display("wait hints %0d (walking loads %0d, killed in c4 %0d), held as FP %0d, as FP1 %0d",
