@@ -324,8 +324,8 @@ module nas_ldpipe_sva (
   // ---------------------------------------------------------------------------
   // The ways hold from the FP compare to the walk cycle, since the pipe reads
   // nothing in between, and the FP of the first cycle is the past c2_fp_q.
-  // Functions that read the ways are called here only, since an assertion
-  // would not sample what they read.
+  // Functions that read the ways are called from procedural blocks only,
+  // because an assertion does not sample what a function reads.
   int               hint_way;
   int               first_choice;
   logic [TAG_W-1:0] first_tag;

@@ -1,5 +1,5 @@
 // =============================================================================
-// nas_lsu_sva.sv : issue bound of the oldest load per thread
+// nas_lsu_sva.sv : oldest-load issue bound and filter exemption check
 // =============================================================================
 
 module nas_lsu_sva (
