@@ -24,6 +24,8 @@
     localparam int PART_FLUSH    = 7;
     localparam int PART_MINIMUM  = 8;
     localparam int PART_TRAIN    = 9;
+    localparam int PART_OLDEST   = 10;
+    localparam int PART_HELD     = 11;
 
     localparam int NODES         = 4;
     localparam int MINIMUM_NODES = 3;
@@ -31,6 +33,8 @@
     localparam int TRAIN_ROUNDS  = 3;
     localparam int TRAIN_LATER   = TRAIN_ROUNDS - 1;
     localparam int TRAIN_HOLD    = 20;
+    localparam int OLDEST_ROUNDS = 4;
+    localparam int HELD_ROUNDS   = 2;
 
     int        line_next;
 
@@ -39,7 +43,7 @@
     endfunction
 
     function bit handles(string name);
-      return name inside {"walk_address_hint", "train_from_filter_wait"};
+      return name inside {"walk_address_hint", "train_from_filter_wait", "hint_way_choice"};
     endfunction
 
     function void setup(string name);
@@ -259,6 +263,65 @@
       close_episode(e);
     endfunction
 
+    // Four stores write the load's word: a word SW over the load's bytes, then
+    // a half and two bytes over the rest of the word. The load is taught
+    // distances 0 and 1, to two stores of other words, so it walks, and the
+    // table's candidate is SW in the oldest of the four ways. SW forwards
+    // without a filter wait, because the ways between it and the load write
+    // none of the load's bytes. Loads of other words before it move the load
+    // to other LQ entries, and so to both pipes.
+    function void oldest_way(int t, int extra);
+      nas_episode e;
+      bit [63:0]  line;
+      e    = open_episode(extra);
+      line = fresh_line(t);
+      e.at["part"] = longint'(PART_OLDEST);
+      for (int k = 0; k < extra; k++)
+        void'(put(e, $sformatf("X%0d", k), t, KIND_LOAD, 2'd3, line + 64'(24 + 8 * k), 0, 0));
+      void'(put(e, "SW", t, KIND_STORE, 2'd2, line, 0, 0));
+      void'(put(e, "SH", t, KIND_STORE, 2'd1, line + 64'd4, 0, 0));
+      void'(put(e, "SB6", t, KIND_STORE, 2'd0, line + 64'd6, 0, 0));
+      void'(put(e, "SB7", t, KIND_STORE, 2'd0, line + 64'd7, 0, 0));
+      near_stores(e, t, line);
+      void'(put(e, "L", t, KIND_LOAD, 2'd2, line, WITHHELD, 0, part_pc(t, PART_OLDEST)));
+      close_episode(e);
+    endfunction
+
+    // SF writes the load's word and is its FP1 (distance 3). SO writes a word
+    // of the same table bucket and another partial tag (word-address bits 5
+    // and 12 flipped), SL the load's word with its data withheld, and B0
+    // another word at distance 0, the load's FP. The load walks to SL, the
+    // table's candidate, which is not completed, and then waits on the filter
+    // for SF. SO is ruled out by its partial tag, and SF, the only other way
+    // that writes the load's bytes, is the FP1 store, so no wait hint is
+    // raised.
+    function void held_way(int t);
+      nas_episode e;
+      bit [63:0]  line;
+      e    = open_episode(0);
+      line = fresh_line(t);
+      e.at["part"] = longint'(PART_HELD);
+      void'(put(e, "SF", t, KIND_STORE, 2'd3, line, 0, 0));
+      void'(put(e, "SO", t, KIND_STORE, 2'd3, line ^ 64'h8100, 0, 0));
+      void'(put(e, "SL", t, KIND_STORE, 2'd3, line, 0, WITHHELD));
+      void'(put(e, "B0", t, KIND_STORE, 2'd3, line + 64'd56, 0, 0));
+      void'(put(e, "L", t, KIND_LOAD, 2'd3, line, WITHHELD, 0, part_pc(t, PART_HELD)));
+      close_episode(e);
+    endfunction
+
+    function void build_way_choice();
+      for (int t = 0; t < THREADS; t++)
+        for (int r = 0; r < 2; r++) begin
+          for (int d = 0; d < 2; d++) teach(t, part_pc(t, PART_OLDEST), d);
+          teach(t, part_pc(t, PART_HELD), 0);
+          teach(t, part_pc(t, PART_HELD), 3);
+        end
+      for (int r = 0; r < OLDEST_ROUNDS; r++)
+        for (int t = 0; t < THREADS; t++) oldest_way(t, r);
+      for (int r = 0; r < HELD_ROUNDS; r++)
+        for (int t = 0; t < THREADS; t++) held_way(t);
+    endfunction
+
     function void build();
       eps.delete();
       cur       = -1;
@@ -270,6 +333,11 @@
       if (test == "train_from_filter_wait") begin
         for (int t = 0; t < THREADS; t++)
           for (int round = 0; round < TRAIN_ROUNDS; round++) filter_train(t, round);
+        for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
+        return;
+      end
+      if (test == "hint_way_choice") begin
+        build_way_choice();
         for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
         return;
       end
@@ -322,7 +390,8 @@
       if (part() inside {PART_SETUP, PART_SC, PART_AMO, PART_REUSE}) rob.disp_max[t] = 1;
       if (!ep.test_case) return;
       case (part())
-        PART_REVERSAL, PART_HALVES, PART_FLUSH, PART_TRAIN: l1.dr_hold = 1'b1;
+        PART_REVERSAL, PART_HALVES, PART_FLUSH, PART_TRAIN, PART_OLDEST, PART_HELD:
+          l1.dr_hold = 1'b1;
         PART_REUSE: rob.disp_limit[t] = ep.first[t] + 2;
         PART_MINIMUM: rob.disp_limit[t] = ep.first[t];
         default: ;
@@ -351,6 +420,8 @@
           PART_REUSE:    watch_reuse();
           PART_FLUSH:    watch_flush();
           PART_TRAIN:    watch_filter_train();
+          PART_OLDEST:   watch_loads_after_stores();
+          PART_HELD:     watch_held();
           default: ;
         endcase
       if (!episode_done()) return;
@@ -567,6 +638,30 @@
       endcase
     endfunction
 
+    // The load's operand follows SF's report, once the address of SL and the
+    // operands of B0 are in. B0 is reported only after SL, whose search waits
+    // for its data. SL's data comes, and the drain port opens, a few cycles
+    // after the load's first L1 request, once it has its first outcome.
+    function void watch_held();
+      int t;
+      t = load_thread();
+      case (ep.stage)
+        0: if (loads_accepted(t) && ep.seen("SF.cmpl") && ep.seen("SL.addr") &&
+               ep.seen("B0.addr") && ep.seen("B0.data")) begin
+          release_addr(ep.op["L"], cycle + 2);
+          ep.at["loads_sent"] = cycle + 2;
+          ep.stage = 1;
+        end
+        1: if (ep.seen("L.req") && cycle >= ep.get("L.req") + 4) begin
+          release_data(ep.op["SL"], cycle + 1);
+          l1.dr_hold        = 1'b0;
+          ep.at["hold_off"] = cycle;
+          ep.stage          = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
     // =========================================================================
     // Checks
     // =========================================================================
@@ -754,6 +849,34 @@
       count("scenario_train_checked");
     endfunction
 
+    function void measure_oldest();
+      if (check_forward("L", 1'b0, "word store in the oldest of four ways")) begin
+        count("scenario_hint_forward_oldest_way");
+        count($sformatf("scenario_hint_oldest_way_pipe_%0d", ep.get("L.pipe")));
+      end
+      count("scenario_hint_oldest_checked");
+    endfunction
+
+    // The load compares SL, chosen by address, one cycle after its first
+    // select, and waits for SF's drain.
+    function void measure_held();
+      nas_op  o;
+      longint s1;
+      o  = ep.op["L"];
+      s1 = ep.get("L.req") - 1;
+      if (!ep.seen("L.req") || ep.get("SF.cmpl") >= ep.get("L.req")) begin
+        fail($sformatf("episode %0d: %s was not reported before the first L1 request of %s",
+                       ep.index, ep.op["SF"].last_inst.describe(), o.last_inst.describe()));
+        return;
+      end
+      if (hints(0, s1 + 2, s1 + 4) + hints(1, s1 + 2, s1 + 4) == 0)
+        fail($sformatf("episode %0d: load %s compared no store chosen by address after its first select (cycle %0d)",
+                       ep.index, o.last_inst.describe(), s1));
+      else if (o.named == 0 && ep.get("L.sel") > s1 && rf.ack_between(o.thread, s1, ep.get("L.sel")))
+        count("scenario_hint_held_drain_wait");
+      count("scenario_hint_held_checked");
+    endfunction
+
     function void measure();
       if (!ep.test_case) return;
       case (part())
@@ -763,6 +886,8 @@
         PART_REUSE:                  measure_reuse();
         PART_FLUSH:                  measure_flush();
         PART_TRAIN:                  measure_filter_train();
+        PART_OLDEST:                 measure_oldest();
+        PART_HELD:                   measure_held();
         default: ;
       endcase
     endfunction
@@ -776,6 +901,17 @@
         env.need("scenario_train_checked", longint'(THREADS * TRAIN_ROUNDS));
         env.need("scenario_train_filter_waited", longint'(THREADS));
         env.need("scenario_train_forward", longint'(THREADS * TRAIN_LATER));
+        return;
+      end
+      if (test == "hint_way_choice") begin
+        $display("WAYTEST %s: %0d episodes, %0d loads forwarded from the oldest of four ways, %0d filter waits behind the FP1 store",
+                 test, eps.size(), stats.get("scenario_hint_forward_oldest_way"),
+                 stats.get("scenario_hint_held_drain_wait"));
+        env.need("scenario_hint_oldest_checked", longint'(THREADS * OLDEST_ROUNDS));
+        env.need("scenario_hint_forward_oldest_way", longint'(THREADS * OLDEST_ROUNDS));
+        for (int p = 0; p < PIPES; p++) env.need($sformatf("scenario_hint_oldest_way_pipe_%0d", p), 1);
+        env.need("scenario_hint_held_checked", longint'(THREADS * HELD_ROUNDS));
+        env.need("scenario_hint_held_drain_wait", longint'(THREADS * HELD_ROUNDS));
         return;
       end
       $display("HINTTEST %s: %0d episodes, %0d reversal loads forwarded from a store chosen by address",
