@@ -245,9 +245,9 @@ T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          The plan holds t
       way between) and would commit F's value                   ``aq`` also hold every younger load   undrained SC or AMO of its thread between
       although the SC succeeds.                                 until their write, which excludes it  its forwarding store and itself
                                                                 for them. An SC without ``aq`` holds  (``a_exempt_no_atomic_between``, which
-                                                                no load and is searched and counted   checks performed ones only).
-                                                                in the filter before it executes. A
-                                                                load that issues after that search
+                                                                no load and is searched and counted   checks those searched or performed that
+                                                                in the filter before it executes. A   write one of the load's bytes, and fails
+                                                                load that issues after that search    in ``exempt_sc_between``).
                                                                 and forwards from F is exempt, and a
                                                                 simulator run of
                                                                 ``exempt_sc_between`` (seed 1,

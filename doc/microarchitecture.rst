@@ -873,8 +873,9 @@ forwarding store drains. A load that issues after that search and forwards
 from an older way is then exempt, and can commit that way's value although
 the SC succeeds. A simulator run of ``exempt_sc_between`` shows it, and the
 case is open (Design Review Record, Section 6, row T1). The bound checker
-asserts for every exempt load that no performed SC or AMO of its thread lies
-between its forwarding store and itself.
+asserts for every exempt load that no SC or AMO of its thread that writes
+one of the load's bytes, and has been searched or performed, lies between
+its forwarding store and itself, and it fails in ``exempt_sc_between``.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.

@@ -261,13 +261,14 @@ bind nas_lsu nas_lsu_sva u_issue_sva (.*);
 // =============================================================================
 // A load that forwards in full and is exempt from the filter wait takes the
 // forwarding store's value although the filter counts stores of its word.
-// That is safe only while no SC or AMO of the thread lies between the
-// forwarding store and the load, performed but possibly past every search of
-// the load. An SC or AMO is performed only once the older stores of its
-// thread have drained, so the forwarding store, still in the SQ, cannot be
-// older than a performed one. One not yet performed flags the load in its own
-// pre-commit search. The pipes' compare state is read through the bind, so
-// this checker shares the file of the top checker, hence the lint waiver.
+// That is safe only while no SC or AMO of the thread that writes one of the
+// load's bytes, and has had its pre-commit search or been performed, lies
+// between the forwarding store and the load, because no later search of that
+// SC or AMO flags the load. One not yet searched flags the load in its own
+// pre-commit search, and one of other bytes does not change the load's
+// value, so both are left out. The pipes' compare state and the SQ's searched
+// flags are read through the bind, so this checker shares the file of the
+// top checker, hence the lint waiver.
 // verilator lint_off DECLFILENAME
 module nas_lsu_exempt_sva (
     clk,
@@ -277,25 +278,35 @@ module nas_lsu_exempt_sva (
     sq_tag,
     amo_sq_atomic,
     amo_sq_performed,
+    sq_searched,
+    sq_word_addr,
+    sq_mask,
     exempt_c2,
     exempt_thread_c2,
     exempt_tail_c2,
-    exempt_store_tag_c2
+    exempt_store_tag_c2,
+    exempt_word_c2,
+    exempt_mask_c2
 );
 
 `include "nas_params.vh"
 
-  input logic                         clk;
-  input logic                         rst_sync_n;
-  input logic [SQ_ENTRIES-1:0]        sq_valid;
-  input logic [SQ_ENTRIES-1:0]        sq_thread;
-  input logic [SQ_ENTRIES*TAG_W-1:0]  sq_tag;
-  input logic [SQ_ENTRIES-1:0]        amo_sq_atomic;
-  input logic [SQ_ENTRIES-1:0]        amo_sq_performed;
-  input logic [LD_PIPES-1:0]          exempt_c2;
-  input logic [LD_PIPES*TID_W-1:0]    exempt_thread_c2;
-  input logic [LD_PIPES*TAG_W-1:0]    exempt_tail_c2;
-  input logic [LD_PIPES*TAG_W-1:0]    exempt_store_tag_c2;
+  input logic                                       clk;
+  input logic                                       rst_sync_n;
+  input logic [SQ_ENTRIES-1:0]                      sq_valid;
+  input logic [SQ_ENTRIES-1:0]                      sq_thread;
+  input logic [SQ_ENTRIES*TAG_W-1:0]                sq_tag;
+  input logic [SQ_ENTRIES-1:0]                      amo_sq_atomic;
+  input logic [SQ_ENTRIES-1:0]                      amo_sq_performed;
+  input logic [SQ_ENTRIES-1:0]                      sq_searched;
+  input logic [SQ_ENTRIES*WORD_ADDR_W-1:0]          sq_word_addr;
+  input logic [SQ_ENTRIES*MASK_W-1:0]               sq_mask;
+  input logic [LD_PIPES-1:0]                        exempt_c2;
+  input logic [LD_PIPES*TID_W-1:0]                  exempt_thread_c2;
+  input logic [LD_PIPES*TAG_W-1:0]                  exempt_tail_c2;
+  input logic [LD_PIPES*TAG_W-1:0]                  exempt_store_tag_c2;
+  input logic [LD_PIPES*WORD_ADDR_W-1:0]            exempt_word_c2;
+  input logic [LD_PIPES*MASK_W-1:0]                 exempt_mask_c2;
 
   function automatic logic tag_older(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b);
     logic [TAG_W-1:0] diff;
@@ -309,7 +320,9 @@ module nas_lsu_exempt_sva (
     for (int p = 0; p < LD_PIPES; p++) begin
       atomic_between[p] = 1'b0;
       for (int e = 0; e < SQ_ENTRIES; e++) begin
-        if (sq_valid[e] && amo_sq_atomic[e] && amo_sq_performed[e] &&
+        if (sq_valid[e] && amo_sq_atomic[e] && (amo_sq_performed[e] || sq_searched[e]) &&
+            sq_word_addr[e*WORD_ADDR_W+:WORD_ADDR_W] == exempt_word_c2[p*WORD_ADDR_W+:WORD_ADDR_W] &&
+            (sq_mask[e*MASK_W+:MASK_W] & exempt_mask_c2[p*MASK_W+:MASK_W]) != '0 &&
             sq_thread[e] == exempt_thread_c2[p*TID_W+:TID_W] &&
             tag_older(exempt_store_tag_c2[p*TAG_W+:TAG_W], sq_tag[e*TAG_W+:TAG_W]) &&
             tag_older(sq_tag[e*TAG_W+:TAG_W], exempt_tail_c2[p*TAG_W+:TAG_W])) begin
@@ -333,6 +346,9 @@ bind nas_lsu nas_lsu_exempt_sva u_exempt_sva (
     .sq_tag             (sq_tag),
     .amo_sq_atomic      (amo_sq_atomic),
     .amo_sq_performed   (amo_sq_performed),
+    .sq_searched        (u_sq.entry_searched),
+    .sq_word_addr       (sq_word_addr),
+    .sq_mask            (sq_mask),
     .exempt_c2          ({g_ldpipe[1].u_ldpipe.c2_pass && !g_ldpipe[1].u_ldpipe.c2_walk_go &&
                           g_ldpipe[1].u_ldpipe.c2_filter_exempt,
                           g_ldpipe[0].u_ldpipe.c2_pass && !g_ldpipe[0].u_ldpipe.c2_walk_go &&
@@ -340,5 +356,7 @@ bind nas_lsu nas_lsu_exempt_sva u_exempt_sva (
     .exempt_thread_c2   ({g_ldpipe[1].u_ldpipe.c2_thread_q, g_ldpipe[0].u_ldpipe.c2_thread_q}),
     .exempt_tail_c2     ({g_ldpipe[1].u_ldpipe.c2_store_tail_q,
                           g_ldpipe[0].u_ldpipe.c2_store_tail_q}),
-    .exempt_store_tag_c2(sq_fp_tag_c2)
+    .exempt_store_tag_c2(sq_fp_tag_c2),
+    .exempt_word_c2     ({g_ldpipe[1].u_ldpipe.c2_word_q, g_ldpipe[0].u_ldpipe.c2_word_q}),
+    .exempt_mask_c2     ({g_ldpipe[1].u_ldpipe.c2_mask_q, g_ldpipe[0].u_ldpipe.c2_mask_q})
 );
