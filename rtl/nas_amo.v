@@ -105,7 +105,8 @@ module nas_amo (
     amo_sq_atomic,
     amo_sq_performed,
     amo_sq_release,
-    amo_sq_drain_tag
+    amo_sq_drain_tag,
+    amo_thread_atomic
 );
 
 `include "nas_params.vh"
@@ -243,6 +244,7 @@ module nas_amo (
   output wire [SQ_ENTRIES-1:0]               amo_sq_performed;
   output wire [SQ_ENTRIES-1:0]               amo_sq_release;
   output wire [NAS_THREADS*TAG_W-1:0]        amo_sq_drain_tag;
+  output reg  [NAS_THREADS-1:0]              amo_thread_atomic;
 
   // rl needs no logic: an atomic runs only at the head once older stores
   // have drained, which orders every older op before it.
@@ -382,6 +384,18 @@ module nas_amo (
       assign head_done[thread] = |(sq_valid & entry_performed & mine);
       assign amo_sq_drain_tag[thread*TAG_W+:TAG_W] = alloc_sq_head_tag[thread*TAG_W+:TAG_W] +
           {{(TAG_W - 1) {1'b0}}, head_done[thread]};
+
+      // An SC or AMO of the thread in the SQ. A load that forwards from a way
+      // of the index table is not exempt from the filter while one is there,
+      // because an SC without aq is searched and counted before it runs and
+      // is never a way.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          amo_thread_atomic[thread] <= 1'b0;
+        end else begin
+          amo_thread_atomic[thread] <= |(sq_valid & entry_atomic & mine);
+        end
+      end
     end
   endgenerate
 

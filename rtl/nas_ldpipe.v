@@ -49,6 +49,7 @@ module nas_ldpipe (
     sq_search_ptr,
     amo_lq_lr,
     amo_fp_atomic_c2,
+    amo_thread_atomic,
     l1ld_resp_valid,
     l1ld_resp_status,
     l1ld_resp_data,
@@ -160,6 +161,7 @@ module nas_ldpipe (
   // LR entries and an SC or AMO read through the FP
   input  wire [LQ_ENTRIES-1:0]               amo_lq_lr;
   input  wire                                amo_fp_atomic_c2;
+  input  wire [NAS_THREADS-1:0]              amo_thread_atomic;
 
   // L1 load response
   input  wire                                l1ld_resp_valid;
@@ -537,7 +539,7 @@ module nas_ldpipe (
     end
   end
 
-  assign c2_way_exempt = |(c2_way_fwd & c2_way_clear);
+  assign c2_way_exempt = |(c2_way_fwd & c2_way_clear) && !amo_thread_atomic[c2_thread_q];
 
   assign c2_filter_exempt = c2_full_forward &&
                             (!sq_fp_searched_c2 || c2_none_between ||

@@ -407,6 +407,7 @@ module nas_lsu (
   wire [SQ_ENTRIES-1:0]                 amo_sq_release;
   // SQ head tag with a performed SC or AMO at the head counted as drained
   wire [NAS_THREADS*TAG_W-1:0]          amo_sq_drain_tag;
+  wire [NAS_THREADS-1:0]                amo_thread_atomic;
   wire [LD_PIPES-1:0]                   amo_ld_resp_valid;
 
   // registers
@@ -713,6 +714,7 @@ module nas_lsu (
           .sq_search_ptr         (sq_search_ptr),
           .amo_lq_lr             (amo_lq_lr),
           .amo_fp_atomic_c2      (amo_fp_atomic_c2[pipe]),
+          .amo_thread_atomic     (amo_thread_atomic),
           .l1ld_resp_valid       (amo_ld_resp_valid[pipe]),
           .l1ld_resp_status      (l1ld_resp_status[pipe*L1_STATUS_W+:L1_STATUS_W]),
           .l1ld_resp_data        (l1ld_resp_data[pipe*DATA_W+:DATA_W]),
@@ -965,7 +967,8 @@ module nas_lsu (
       .amo_sq_atomic         (amo_sq_atomic),
       .amo_sq_performed      (amo_sq_performed),
       .amo_sq_release        (amo_sq_release),
-      .amo_sq_drain_tag      (amo_sq_drain_tag)
+      .amo_sq_drain_tag      (amo_sq_drain_tag),
+      .amo_thread_atomic     (amo_thread_atomic)
   );
 
 endmodule

@@ -276,7 +276,6 @@ module nas_lsu_exempt_sva (
     sq_thread,
     sq_tag,
     amo_sq_atomic,
-    amo_sq_performed,
     exempt_c2,
     exempt_thread_c2,
     exempt_tail_c2,
@@ -291,7 +290,6 @@ module nas_lsu_exempt_sva (
   input logic [SQ_ENTRIES-1:0]        sq_thread;
   input logic [SQ_ENTRIES*TAG_W-1:0]  sq_tag;
   input logic [SQ_ENTRIES-1:0]        amo_sq_atomic;
-  input logic [SQ_ENTRIES-1:0]        amo_sq_performed;
   input logic [LD_PIPES-1:0]          exempt_c2;
   input logic [LD_PIPES*TID_W-1:0]    exempt_thread_c2;
   input logic [LD_PIPES*TAG_W-1:0]    exempt_tail_c2;
@@ -309,7 +307,7 @@ module nas_lsu_exempt_sva (
     for (int p = 0; p < LD_PIPES; p++) begin
       atomic_between[p] = 1'b0;
       for (int e = 0; e < SQ_ENTRIES; e++) begin
-        if (sq_valid[e] && amo_sq_atomic[e] && amo_sq_performed[e] &&
+        if (sq_valid[e] && amo_sq_atomic[e] &&
             sq_thread[e] == exempt_thread_c2[p*TID_W+:TID_W] &&
             tag_older(exempt_store_tag_c2[p*TAG_W+:TAG_W], sq_tag[e*TAG_W+:TAG_W]) &&
             tag_older(sq_tag[e*TAG_W+:TAG_W], exempt_tail_c2[p*TAG_W+:TAG_W])) begin
@@ -332,7 +330,6 @@ bind nas_lsu nas_lsu_exempt_sva u_exempt_sva (
     .sq_thread          (sq_thread),
     .sq_tag             (sq_tag),
     .amo_sq_atomic      (amo_sq_atomic),
-    .amo_sq_performed   (amo_sq_performed),
     .exempt_c2          ({g_ldpipe[1].u_ldpipe.c2_pass && !g_ldpipe[1].u_ldpipe.c2_walk_go &&
                           g_ldpipe[1].u_ldpipe.c2_filter_exempt,
                           g_ldpipe[0].u_ldpipe.c2_pass && !g_ldpipe[0].u_ldpipe.c2_walk_go &&

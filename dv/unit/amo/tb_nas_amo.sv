@@ -121,6 +121,7 @@ module tb_nas_amo;
   wire  [SQ_ENTRIES-1:0]             amo_sq_performed;
   wire  [SQ_ENTRIES-1:0]             amo_sq_release;
   wire  [NAS_THREADS*TAG_W-1:0]      amo_sq_drain_tag;
+  wire  [NAS_THREADS-1:0]            amo_thread_atomic;
 
   nas_amo dut (.*);
 

@@ -56,6 +56,7 @@ module tb_nas_ldpipe;
   logic [NAS_THREADS*TAG_W-1:0]      sq_search_ptr;
   logic [LQ_ENTRIES-1:0]             amo_lq_lr;
   logic                              amo_fp_atomic_c2;
+  logic [NAS_THREADS-1:0]            amo_thread_atomic;
   logic                              l1ld_resp_valid;
   logic [L1_STATUS_W-1:0]            l1ld_resp_status;
   logic [DATA_W-1:0]                 l1ld_resp_data;
@@ -155,6 +156,7 @@ module tb_nas_ldpipe;
       .sq_search_ptr         (sq_search_ptr),
       .amo_lq_lr             (amo_lq_lr),
       .amo_fp_atomic_c2      (amo_fp_atomic_c2),
+      .amo_thread_atomic     (amo_thread_atomic),
       .l1ld_resp_valid       (l1ld_resp_valid),
       .l1ld_resp_status      (l1ld_resp_status),
       .l1ld_resp_data        (l1ld_resp_data),
@@ -224,6 +226,7 @@ module tb_nas_ldpipe;
     sq_fp_completed_c2 = '0;
     sq_fp_searched_c2  = '0;
     amo_fp_atomic_c2   = '0;
+    amo_thread_atomic  = '0;
     for (int e = 0; e < SQ_ENTRIES; e++) begin
       if (ldp_fp_c2[e]) begin
         sq_fp_valid_c2     |= sq_v[e];
