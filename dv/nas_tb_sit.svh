@@ -420,6 +420,7 @@
       if (x.wb_data != expected)
         stats.bump($sformatf("between_%s_wrong_value_select_%s", kind, offset_name(sel - exec)));
       if (fwd_n != 0) count({"scenario_between_", kind, "_forward_before_exec"});
+      if (f.write_cycle > sel) count({"scenario_between_", kind, "_select_before_f_write"});
       if (ep.op["L"].named != 0) count({"scenario_between_", kind, "_load_named"});
       count({"scenario_between_", kind, "_checked"});
     endfunction
@@ -776,8 +777,10 @@
           end
         end
         "exempt_sc_between": begin
-          $display("BETWEEN %s: %0d episodes, loads forwarded from F before the atomic executed: held %0d, lost %0d, amo %0d",
-                   test, eps.size(), stats.get("scenario_between_held_forward_before_exec"),
+          $display("BETWEEN %s: %0d episodes, loads selected before F reached the L1: held %0d, lost %0d; loads forwarded from F before the atomic executed: held %0d, lost %0d, amo %0d",
+                   test, eps.size(), stats.get("scenario_between_held_select_before_f_write"),
+                   stats.get("scenario_between_lost_select_before_f_write"),
+                   stats.get("scenario_between_held_forward_before_exec"),
                    stats.get("scenario_between_lost_forward_before_exec"),
                    stats.get("scenario_between_amo_forward_before_exec"));
           for (int kind = 0; kind < BETWEEN_KINDS; kind++)
@@ -789,7 +792,7 @@
           for (int kind = 0; kind < BETWEEN_AMO; kind++) begin
             string name;
             name = pick(kind, "held", "lost");
-            env.need({"scenario_between_", name, "_forward_before_exec"}, 4);
+            env.need({"scenario_between_", name, "_select_before_f_write"}, 4);
             for (longint d = longint'(BETWEEN_NEED_LO); d <= longint'(BETWEEN_NEED_HI); d++)
               env.need($sformatf("scenario_between_%s_select_%s", name, offset_name(d)), 1);
           end
