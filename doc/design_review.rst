@@ -238,22 +238,18 @@ findings.
 ====  ==========================================  ============  ====================================  ==========================================
 Row   Failing case                                Severity      Fix                                   Covering test or run
 ====  ==========================================  ============  ====================================  ==========================================
-T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          The plan holds the case excluded,     ``exempt_sc_between`` (L issued in each
-      ``ld`` of x. If the SC were resolved,       corruption    because an SC or AMO executes only    cycle around the SC, the reservation held
-      searched and undrained while L forwards                   after the older stores of its thread  and lost) and the bound checker's
-      from F, L would be exempt (F a way with no                have drained. An AMO and an SC with   assertion that no exempt load has an
-      way between) and would commit F's value                   ``aq`` also hold every younger load   undrained SC or AMO of its thread between
-      although the SC succeeds.                                 until their write, which excludes it  its forwarding store and itself
-                                                                for them. An SC without ``aq`` holds  (``a_exempt_no_atomic_between``, which
-                                                                no load and is searched and counted   checks those searched or performed that
-                                                                in the filter before it executes. A   write one of the load's bytes, and fails
-                                                                load that issues after that search    in ``exempt_sc_between``).
-                                                                and forwards from F is exempt, and a
-                                                                simulator run of
-                                                                ``exempt_sc_between`` (seed 1,
-                                                                two-way table) shows L committing
-                                                                F's value although the SC succeeds.
-                                                                For such an SC the fix is open.
+T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          An SC without ``aq`` holds no load    ``exempt_sc_between`` (L issued in each
+      ``ld`` of x. If the SC were resolved,       corruption    and is searched and counted in the    cycle around the SC, the reservation held
+      searched and undrained while L forwards                   filter before it executes, while F    and lost, and an AMO) and the bound
+      from F, L would be exempt (F a way with no                is still in the SQ, so the plan's     checker's assertion that no exempt load
+      way between) and would commit F's value                   reasoning from the order of           has an SC or AMO of its thread between its
+      although the SC succeeds.                                 execution does not cover it. A run    forwarding store and itself that writes
+                                                                of ``exempt_sc_between`` on the       one of its bytes and has been searched or
+                                                                design without a fix showed L         performed (``a_exempt_no_atomic_between``).
+                                                                committing F's value. The way
+                                                                exemption is now not used while the
+                                                                load's thread has an SC or AMO in
+                                                                the SQ.
 T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The ``floor`` scenario of
       eviction in another bucket raises the       corruption    that would become the oldest valid    ``tb_nas_sq_sit`` (a floor raised in
       thread's floor above S2, a store to A                     way of its bucket. A store younger    another bucket, then a late store between

@@ -516,9 +516,10 @@ slot, does not wait in the following cases:
    select.
 2. That store is the last store of its thread before the load.
 3. That store is the only counted store of the load's filter bucket.
-4. That store is held by the load's table bucket, and no other store held by
+4. That store is held by the load's table bucket, no other store held by
    the bucket that lies between it and the load has the load's partial tag
-   and writes one of the load's bytes.
+   and writes one of the load's bytes, and the thread has no SC or AMO in
+   the SQ.
 
 A load that waits for the filter names the youngest store of its table bucket
 that is older than the load, has the load's partial tag, writes one of its

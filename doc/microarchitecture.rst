@@ -861,21 +861,18 @@ the following reasons:
 Every plain store of the load's word between the forwarding store and the
 load is therefore a way and is judged by its bytes.
 
-SC and AMO are never ways, so the rule does not see them. An SC or AMO
-executes only after every older store of its thread has drained, so a
-performed one never lies between a forwarding store that is still in the SQ
-and the load. An AMO, and an SC with ``aq``, also hold every younger load of
-the thread until they have written the L1 (Section 9.1), so neither is
-counted in the filter between the forwarding store and a load that issues. An
-SC without ``aq`` holds no load, and it is counted from its pre-commit
-search, which needs only its address and data and can come before the
-forwarding store drains. A load that issues after that search and forwards
-from an older way is then exempt, and can commit that way's value although
-the SC succeeds. A simulator run of ``exempt_sc_between`` shows it, and the
-case is open (Design Review Record, Section 6, row T1). The bound checker
-asserts for every exempt load that no SC or AMO of its thread that writes
-one of the load's bytes, and has been searched or performed, lies between
-its forwarding store and itself, and it fails in ``exempt_sc_between``.
+SC and AMO are never ways, so the rule does not see them. An SC without
+``aq`` holds no load and is counted from its pre-commit search, which needs
+only its address and data and can come before an older forwarding store
+drains. A load that forwarded from that store by the way rule would then
+commit a value older than the SC's. The way exemption is therefore not used
+while the load's thread has an SC or AMO in the SQ (``amo_thread_atomic``,
+registered from the SQ's valid and atomic flags, long before a younger load
+reaches c2). The other exemptions need no such term, because a store between
+the forwarding store and the load that is searched is also counted in the
+load's bucket. The bound checker asserts for every exempt load that no SC or
+AMO of its thread that writes one of the load's bytes, and has been searched
+or performed, lies between its forwarding store and itself.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.
