@@ -55,6 +55,7 @@ module nas_ldpipe_sva (
     c2_hint_any,
     c2_hint_tag_q,
     c2_thread_q,
+    amo_thread_atomic,
     c2_rob_tag_q,
     c3_thread_q,
     c3_rob_tag_q,
@@ -143,6 +144,7 @@ module nas_ldpipe_sva (
   input  logic                                c2_hint_any;
   input  logic [TAG_W-1:0]                    c2_hint_tag_q;
   input  logic [TID_W-1:0]                    c2_thread_q;
+  input  logic [NAS_THREADS-1:0]              amo_thread_atomic;
   input  logic [ROB_TAG_W-1:0]                c2_rob_tag_q;
   input  logic [TID_W-1:0]                    c3_thread_q;
   input  logic [ROB_TAG_W-1:0]                c3_rob_tag_q;
@@ -368,8 +370,9 @@ module nas_ldpipe_sva (
   // ---------------------------------------------------------------------------
   // Exemption of a forwarding store that is a way
   // ---------------------------------------------------------------------------
-  // The compared store is a way by SQ index and stored tag, and no other way
-  // younger than it and older than the load writes one of the load's bytes.
+  // The compared store is a way by SQ index and stored tag, no other way
+  // younger than it and older than the load writes one of the load's bytes,
+  // and the thread has no SC or AMO in the SQ.
   logic way_exempt_ref;
 
   always_comb begin
@@ -388,7 +391,7 @@ module nas_ldpipe_sva (
 
   a_way_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c2_pass |-> c2_way_exempt == way_exempt_ref);
+                   c2_pass |-> c2_way_exempt == (way_exempt_ref && !amo_thread_atomic[c2_thread_q]));
 
   // ---------------------------------------------------------------------------
   // Wait hint
