@@ -5,13 +5,15 @@
   // ===========================================================================
   // Frame word, store between the forwarding store and the load, wait hint
   // ===========================================================================
-  // frame_word_four_stores and exempt_sc_between run episodes with the flow
-  // of the second-store tests. hint_fairness first teaches its load with
-  // episodes and then runs two free streams, one per thread.
+  // frame_word_four_stores, exempt_sc_between and fp1_forward_evicted run
+  // episodes with the flow of the second-store tests. hint_fairness first
+  // teaches its load with episodes and then runs two free streams, one per
+  // thread.
   class nas_sit extends nas_hint;
 
     localparam int PART_FRAME       = 20;
     localparam int PART_SC_BETWEEN  = 21;
+    localparam int PART_EVICT       = 22;
 
     // frame word: a word, a half and two bytes
     localparam int FIELDS           = 4;
@@ -39,6 +41,10 @@
     localparam int STREAM_BODY      = 8;
     localparam int FAIR_NEED        = 25;
     localparam int FAIR_DRAIN_AFTER = 4;
+
+    // FP1 store pushed out of the table
+    localparam int EVICT_WAYS       = 4;
+    localparam int EVICT_ROUNDS     = 8;
 
     // Store order of each frame variant, oldest first. Every field takes
     // every age, so that each way position forwards.
@@ -74,7 +80,8 @@
     endfunction
 
     function bit handles(string name);
-      return name inside {"frame_word_four_stores", "exempt_sc_between", "hint_fairness"};
+      return name inside {"frame_word_four_stores", "exempt_sc_between", "hint_fairness",
+                          "fp1_forward_evicted"};
     endfunction
 
     // =========================================================================
@@ -655,6 +662,147 @@
     endfunction
 
     // =========================================================================
+    // Forward from the FP1 store after four younger ways
+    // =========================================================================
+    // S1 writes L's word W, E1 to E4 write other words of W's table bucket
+    // with other partial tags and filter buckets, and SX writes a word of
+    // another table bucket. L is taught distances 0 and 5, so SX is its FP
+    // and S1 its FP1. The four younger ways push S1 out of its bucket, no way
+    // qualifies, and L compares S1 in its second slot without a hint.
+    function bit [63:0] evict_pc(int t);
+      return sit_pc(t, 10, 0);
+    endfunction
+
+    function bit [63:0] evict_word(int t, int round);
+      return env.line_base(1'b0, t, 240 + round);
+    endfunction
+
+    // Each E word flips one word-address bit at filter slice bit 0 or 1 and
+    // one at slice bit 5 or 6, which moves the filter bucket and keeps the
+    // table bucket. Bits 5 to 7 of the flips are partial-tag bits. SX flips
+    // slice bit 0 alone, which moves the table bucket.
+    function bit [63:0] evict_store_word(bit [63:0] w, int k);
+      case (k)
+        0:       return w ^ (64'd1 << 3) ^ (64'd1 << 8);
+        1:       return w ^ (64'd1 << 4) ^ (64'd1 << 9);
+        2:       return w ^ (64'd1 << 3) ^ (64'd1 << 4) ^ (64'd1 << 8) ^ (64'd1 << 9);
+        3:       return w ^ (64'd1 << 10) ^ (64'd1 << 15);
+        default: return w ^ (64'd1 << 3);
+      endcase
+    endfunction
+
+    // Checked against the bucket and partial-tag definitions before the run,
+    // so that a wrong choice fails rather than passes idly
+    function void check_evict_words(bit [63:0] w);
+      bit [52:0] seen_words[$];
+      seen_words.push_back(word_address(w));
+      for (int k = 0; k <= EVICT_WAYS; k++) begin
+        bit [63:0] s;
+        bit        way;
+        bit        ok;
+        s   = evict_store_word(w, k);
+        way = k < EVICT_WAYS;
+        ok  = filter_bucket(s) != filter_bucket(w) && (table_bucket(s) == table_bucket(w)) == way &&
+              (partial_tag(s) != partial_tag(w) || !way) && !(word_address(s) inside {seen_words});
+        if (!ok)
+          fail($sformatf("store word %h of fp1_forward_evicted (k %0d) does not meet its bucket and partial tag relation to %h",
+                         s, k, w));
+        seen_words.push_back(word_address(s));
+      end
+    endfunction
+
+    // Loads of another line before L move it between LQ entries, and so
+    // between the pipes.
+    function void evict_episode(int t, int round);
+      nas_episode e;
+      bit [63:0]  w;
+      e = open_episode(round % 4);
+      w = evict_word(t, round);
+      e.at["part"]  = longint'(PART_EVICT);
+      e.at["round"] = longint'(round);
+      check_evict_words(w);
+      for (int k = 0; k < round % 4; k++)
+        void'(put(e, $sformatf("X%0d", k), t, KIND_LOAD, 2'd3,
+                  env.line_base(1'b0, t, 236) + 64'(8 * k), 0, 0));
+      void'(put(e, "S1", t, KIND_STORE, 2'd3, w, 0, 0));
+      for (int k = 0; k < EVICT_WAYS; k++)
+        void'(put(e, $sformatf("E%0d", k + 1), t, KIND_STORE, 2'd3, evict_store_word(w, k), 0, 0));
+      void'(put(e, "SX", t, KIND_STORE, 2'd3, evict_store_word(w, EVICT_WAYS), 0, 0));
+      void'(put(e, "L", t, KIND_LOAD, 2'd3, w, WITHHELD, 0, evict_pc(t)));
+      close_episode(e);
+    endfunction
+
+    function void build_evict();
+      for (int t = 0; t < THREADS; t++)
+        for (int r = 0; r < 2; r++) begin
+          teach(t, evict_pc(t), 0);
+          teach(t, evict_pc(t), EVICT_WAYS + 1);
+        end
+      for (int round = 0; round < EVICT_ROUNDS; round++)
+        for (int t = 0; t < THREADS; t++) evict_episode(t, round);
+    endfunction
+
+    // L takes S1's value five cycles after its first select, with one
+    // second-store comparison, no comparison by address and no ordering
+    // flush.
+    function void measure_evict();
+      nas_op   o;
+      nas_inst x;
+      longint  s;
+      longint  w;
+      int      p;
+      int      walk_n;
+      int      hint_n;
+      string   tag;
+      o   = ep.op["L"];
+      x   = o.last_inst;
+      tag = $sformatf("episode %0d (FP1 store out of the table, round %0d) load %s", ep.index,
+                      ep.get("round"), x.describe());
+      count("scenario_evict_checked");
+      if (o.named != 0) begin
+        fail($sformatf("%s was named by an ordering flush", tag));
+        return;
+      end
+      if (!x.wb_done || x.wb_trap || !ep.seen("L.sel") || !ep.seen("L.req")) begin
+        fail($sformatf("%s has no measured execution", tag));
+        return;
+      end
+      foreach (ep.op[name])
+        if (ep.op[name].kind == KIND_STORE && ep.get({name, ".cmpl"}) >= ep.get("L.req")) begin
+          fail($sformatf("%s: store %s was not reported before the load's L1 request", tag,
+                         ep.op[name].last_inst.describe()));
+          return;
+        end
+      s      = ep.get("L.sel");
+      w      = ep.get("L.wbx");
+      p      = int'(ep.get("L.pipe"));
+      walk_n = walks(p, s + 2, w - 1);
+      hint_n = hints(p, s + 2, w - 1);
+      if (s != ep.get("L.req") - 1) begin
+        fail($sformatf("%s did not write back from its first select (L1 request in cycle %0d) and executed again from a select in cycle %0d",
+                       tag, ep.get("L.req"), s));
+        return;
+      end
+      if (!x.forwarded || x.wb_data != ep.op["S1"].data) begin
+        fail($sformatf("%s wrote back %h (forwarded %0d), expected S1's value %h", tag, x.wb_data,
+                       x.forwarded, ep.op["S1"].data));
+        return;
+      end
+      if (forwards(p, s + 1, w) == 0)
+        fail($sformatf("%s: no ldp_fwd_event on pipe %0d between its select in cycle %0d and its writeback",
+                       tag, p, s));
+      if (rf.sel_at[p].exists(s + 1))
+        fail($sformatf("%s: pipe %0d selected a load in the cycle after its select", tag, p));
+      if (w - s != 5 || walk_n != 1 || hint_n != 0) begin
+        fail($sformatf("%s forwarded %0d cycles after its select with %0d second-store comparisons and %0d by address (specified 5 after one, none by address)",
+                       tag, w - s, walk_n, hint_n));
+        return;
+      end
+      count($sformatf("scenario_evict_forward_thread_%0d", o.thread));
+      count($sformatf("scenario_evict_forward_pipe_%0d", p));
+    endfunction
+
+    // =========================================================================
     // Episode flow
     // =========================================================================
     function void build();
@@ -669,6 +817,7 @@
         "frame_word_four_stores": build_frame();
         "exempt_sc_between":      build_between();
         "hint_fairness":          build_fairness();
+        "fp1_forward_evicted":    build_evict();
         default: fail($sformatf("no script for %s", test));
       endcase
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
@@ -708,6 +857,7 @@
       ep.at["open"] = cycle;
       case (part())
         PART_FRAME: l1.dr_hold = 1'b1;
+        PART_EVICT: l1.dr_hold = 1'b1;
         PART_SC_BETWEEN: begin
           rob.hold_commit[t]     = 1'b1;
           rob.disp_limit[1 - t]  = ep.first[1 - t];
@@ -739,6 +889,7 @@
       case (part())
         PART_FRAME:      watch_frame();
         PART_SC_BETWEEN: watch_between();
+        PART_EVICT:      watch_loads_after_stores();
         default: ;
       endcase
       if (!episode_done()) return;
@@ -750,6 +901,7 @@
       case (part())
         PART_FRAME:      if (ep.test_case) measure_frame();
         PART_SC_BETWEEN: measure_between();
+        PART_EVICT:      if (ep.test_case) measure_evict();
         default: ;
       endcase
     endfunction
@@ -796,6 +948,18 @@
             for (longint d = longint'(BETWEEN_NEED_LO); d <= longint'(BETWEEN_NEED_HI); d++)
               env.need($sformatf("scenario_between_%s_select_%s", name, offset_name(d)), 1);
           end
+        end
+        "fp1_forward_evicted": begin
+          $display("EVICT  %s: %0d episodes, %0d of %0d loads forwarded from the FP1 store out of the table (thread 0 %0d, thread 1 %0d, pipe 0 %0d, pipe 1 %0d)",
+                   test, eps.size(),
+                   stats.get("scenario_evict_forward_thread_0") + stats.get("scenario_evict_forward_thread_1"),
+                   stats.get("scenario_evict_checked"), stats.get("scenario_evict_forward_thread_0"),
+                   stats.get("scenario_evict_forward_thread_1"), stats.get("scenario_evict_forward_pipe_0"),
+                   stats.get("scenario_evict_forward_pipe_1"));
+          env.need("scenario_evict_checked", longint'(THREADS * EVICT_ROUNDS));
+          for (int t = 0; t < THREADS; t++)
+            env.need($sformatf("scenario_evict_forward_thread_%0d", t), longint'(EVICT_ROUNDS));
+          for (int p = 0; p < PIPES; p++) env.need($sformatf("scenario_evict_forward_pipe_%0d", p), 1);
         end
         "hint_fairness": begin
           for (int b = 0; b < THREADS; b++) begin
