@@ -677,10 +677,10 @@
       return env.line_base(1'b0, t, 240 + round);
     endfunction
 
-    // Each E word flips one word-address bit at filter slice bit 0 or 1 and
-    // one at slice bit 5 or 6, which moves the filter bucket and keeps the
-    // table bucket. Bits 5 to 7 of the flips are partial-tag bits. SX flips
-    // slice bit 0 alone, which moves the table bucket.
+    // Each E word flips filter bits 0 and 5, 1 and 6, or all four, through
+    // word-address bits 0, 1, 5, 6, 7 and 12. That moves the filter bucket
+    // and keeps the table bucket, and each flip set holds a partial-tag bit
+    // (5 to 7). SX flips filter bit 0 alone, which moves the table bucket.
     function bit [63:0] evict_store_word(bit [63:0] w, int k);
       case (k)
         0:       return w ^ (64'd1 << 3) ^ (64'd1 << 8);
