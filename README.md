@@ -39,37 +39,6 @@ Verilog-2005 for ASAP7 at 400 MHz.
 | `include/` | C register header `nas_lsu_regs.h` |
 | `tools/` | Everything specific to the team's simulator, synthesis, router and equivalence checker, with versions (`tools/README.rst`) |
 
-## Features
-
-- Two dispatch slots per cycle with per-thread ready and per-thread room
-  codes for each queue, allocated index returned the next cycle, 16 LQ and
-  12 SQ entries guaranteed per thread and a shared pool for the rest, split
-  between the threads when it runs short.
-- Predictor of 1,024 entries per copy on two SRAM macros, indexed by a hash of
-  PC and thread and tagged with the thread, trained on each ordering
-  violation (dispatch of the thread held until the training is written),
-  taught by wait hints from filter waits without holding dispatch, cleared by
-  an epoch bump at a programmable interval or on request.
-- 64 x 48 load scheduling matrix, oldest-ready select per pipe with thread
-  round robin, issue of a thread's oldest ready load within four cycles.
-- One store-queue entry read and one address comparison per load pipe per
-  cycle, through the one-hot forwarding prediction, and a second store
-  compared in the following cycle (forwarding walk): the store that a
-  per-thread store index table (32 buckets of four ways, by word address and
-  a partial word tag) names, or else the second predicted store.
-- Resolution and pre-commit searches of the load queue with recheck marks,
-  a 12-store pre-commit search window per thread, searched-store filter of
-  128 buckets per thread, coherence search for invalidations and for the
-  other thread's drains, ordering-flush requests per thread.
-- LR/SC with a per-thread reservation, AMOs (all nine operations, word and
-  doubleword) with a locked load at the ROB head, FENCE with predecessor and
-  successor sets per thread.
-- Misaligned and out-of-range traps, miss, replay and partial-overlap
-  handling, in-order pipelined drain per thread with rewind.
-- Flush by ROB tag with reclamation in the next cycle, and operands of flushed
-  ops dropped.
-- Register port with predictor control, epoch interval and event counters.
-
 ## Release 1.0
 
 Release 1.0 of the block contains the features of the requirements listed
@@ -83,14 +52,18 @@ below, one line each.
   transfers of flushed ops dropped.
 - Two load pipes and one store-address pipe, with misaligned and
   out-of-range traps.
-- Store-to-load forwarding steered by the store-vector predictor, with at
-  most one SQ address comparison per load pipe per cycle and no SQ address
-  CAM.
+- Store-to-load forwarding steered by the store-vector predictor (1,024
+  entries per copy on two SRAM macros, indexed by a hash of PC and thread),
+  with at most one SQ address comparison per load pipe per cycle and no SQ
+  address CAM.
+- A 64 x 48 load scheduling matrix with oldest-ready select per pipe and
+  the threads taking turns.
 - A second compared store chosen by the per-thread store index table (32
   buckets of four ways with a partial word tag), or else the second
   predicted store.
-- Ordering checks by resolution and pre-commit searches of the LQ and the
-  searched-store filter, with ordering-flush requests per thread.
+- Ordering checks by resolution and pre-commit searches of the LQ, a
+  12-store pre-commit window and a searched-store filter of 128 buckets per
+  thread, with ordering-flush requests per thread.
 - Predictor training on ordering violations, wait hints from filter waits
   that never hold dispatch, and predictor clears by epoch and on request.
 - Coherence search for L1 invalidations and for the other thread's drains.
@@ -101,30 +74,40 @@ below, one line each.
 - Flush by ROB tag, with the flushed entries reclaimed.
 - Register port with predictor control, epoch interval and event counters.
 
-The figures of the release revision are given in the following table, each
-with the make target that measures it.
+The figures below were measured on the release revision. Targets are the
+requirements' figures, and each row names the make target that measured it.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Load-to-use on an L1 hit, select to writeback | 4 cycles | TBD | `make test` |
-| Load-to-use of a forwarded load | at most 6 cycles | TBD | `make test` |
-| SQ address comparisons per load pipe per cycle (the store index table's partial-tag matches, up to four per load, are stated apart and not counted) | at most 1 | TBD | `make test` |
-| Warm same-thread forwarding without an ordering flush, `spill_fill`, `rmw_loop`, `list_walk`, `late_data`, `partial_overlap` and `store_distance`, simulator and Verilator | at least 97 % each | TBD | `make test` (`replay_*`) |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | TBD | `make test` (`fairness_store_miss`) |
-| Committed-load rate of one thread beside the other thread's wait hints | at least 85 % of solo | TBD | `make test` (`hint_fairness`) |
-| Completed and committed stores per cycle, one store a cycle | at least 0.9 | TBD | `make test` (`store_stream`) |
-| Oldest load of a thread selected once ready | within 4 cycles | TBD | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | TBD | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | TBD | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns, and the named paths with the index table's update, read and choice | 0 ps or more | TBD | `make synth` |
-| Cells, area and flops, the store index table's flops among them | none | TBD | `make synth` |
-| Layout at 400 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack | TBD | `make layout` (part of `make pnr`) |
-| Routed netlist equal to the RTL | proved | TBD | `make equiv-routed` (part of `make pnr`) |
-| Synthesized netlist, one test from X | passes, every control output known after reset | TBD | `make gatesim` (part of `make pnr`) |
-| Mutants killed | 30 drawn | TBD | `make mutants` |
-| Formal proofs | pass | TBD | `make formal` |
-| Protocol models | pass, each run under 5 minutes | TBD | `make model` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | TBD | `.ci/run` |
+| Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
+| Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by the store index table (min and max, every test) | `make test` |
+| SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter). The store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here | `make test` |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | @@REPLAY@@ | `make test` (`replay_*`) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | @@MIXED@@ | `make test` |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | @@FAIR@@ | `make test` (`fairness_store_miss`) |
+| Thread B's committed-load rate beside A's load that leaves a wait hint in every instance | at least 85 % of solo | @@HINTFAIR@@ | `make test` (`hint_fairness`) |
+| Completed and committed stores per cycle, one store a cycle | at least 0.9 | @@STREAM@@ | `make test` (`store_stream`) |
+| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | @@LDST@@ | `make test` (`ld_st_loop`) |
+| Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
+| Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
+| RTL line and branch coverage | at least 90 % each | @@COV@@ | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | @@POINTS@@ | `make coverage` |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +97.8 ps with the 5 % synthesis margin (AMO ALU), +49.8 ps by the layout estimate | `make synth` |
+| Cells, area, flops | none | 299,952 cells, 49,825 um2, 48,144 flops (7,456 of them in the store index table), 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +464.8, +629.2, +449.7, +1287.2, +232.8, +315.8, +387.5, +343.2, +623.3, +648.5 ps | `make synth` |
+| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 356,635 of 356,635 nets routed, 0 router DRC violations; setup +135.3 ps (WC) and +953.6 ps (BC), hold +54.5 ps (WC) and +21.4 ps (BC) | `make layout` (part of `make pnr`) |
+| Reset tree built in layout | recovery and removal met at both corners | 895 buffers and inverters in 40 levels to 21,006 reset pins; recovery +737.4 and +1609.2 ps, removal +330.6 and +151.1 ps (WC and BC) | `make layout` |
+| Layout area, cells, power | none | 54,717 um2 at 55 % utilization, 351,569 cells besides fill, decap and tap cells, 2 SRAM macros; 38.6 mW (WC) and 60.7 mW (BC) at the timer's default switching activity | `make layout` |
+| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 428 s | `make equiv-routed` (part of `make pnr`) |
+| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,831 samples after reset | `make gatesim` (part of `make pnr`) |
+| Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | @@MUT@@ | `make mutants` |
+| Formal proofs | pass | @@FORMAL@@ | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | @@CI@@ | `.ci/run` restricted to two cores |
+| Protocol models | pass, each run under 5 minutes | @@MODEL@@ | `make model` |
+
+Area and slack by unit are printed by `make synth` in
+`build/synth/summary.txt`. The largest units are the store queue (106,787
+cells) and the load queue (96,977 cells).
 
 The known issues of the release, each with its reason, are listed under
 [Known issues](#known-issues).
@@ -161,74 +144,42 @@ synthesized netlist from X in the simulator, with every control output
 checked for X after reset (`make gatesim`).
 The tools that run each step are listed in `tools/README.rst`.
 
-## Results
-
-The figures below were measured on this revision. Targets are the
-requirements' figures.
-
-| Figure | Target | Measured | Measured by |
-|---|---|---|---|
-| Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
-| Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by address (min and max, every test) | `make test` |
-| SQ address comparisons per load pipe per cycle (the store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here) | at most 1 | at most 1 (every test, by event and by counter) | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels | at least 97 % | cases counted by the trace, simulator and Verilator: `spill_fill` 89.3 % and 92.0 %, `rmw_loop` 99.3 % and 99.1 %, `partial_overlap` 100 % in both, `late_data` 98.3 % and 97.7 %, `list_walk` 93.7 % and 90.8 %, `store_distance` 28 of 28 and 28 of 29 cases | `make test` (`replay_*`, seed 1, simulator and Verilator, each run alone) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | 85.1 % and 80.7 % | `make test` |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 92.1 % and 91.7 % (each thread as B, 0.976 loads per cycle alone) | `make test` (`fairness_store_miss`) |
-| Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
-| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.568 on two | `make test` (`ld_st_loop`) |
-| Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
-| Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.6 % of lines, 95.2 % of branches | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | 147 of 148 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +133.2 ps with the 5 % synthesis margin (LQ training queue) | `make synth` |
-| Cells, area, flops | none | 286,951 cells, 48,152 um2, 46,363 flops, 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +467.5, +572.4, +278.7, +1361.4, +281.6, +133.2, +331.4, +319.3, +730.7, +699.0 ps | `make synth` |
-| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 332,024 of 332,024 nets routed, 0 router DRC violations; setup +184.2 ps (WC) and +976.3 ps (BC), hold +50.7 ps (WC) and +17.0 ps (BC) | `make layout` (part of `make pnr`) |
-| Reset tree built in layout | recovery and removal met at both corners | 896 buffers and inverters in 32 levels to 20,989 reset pins; recovery +835.8 and +1682.1 ps, removal +200.8 and +100.6 ps (WC and BC) | `make layout` |
-| Layout area, cells, power | none | 52,180 um2 at 54 % utilization, 326,966 cells besides fill, decap and tap cells, 2 SRAM macros; 37.6 mW (WC) and 59.2 mW (BC) at the timer's default switching activity | `make layout` |
-| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 186 s | `make equiv-routed` (part of `make pnr`) |
-| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,766 samples after reset | `make gatesim` (part of `make pnr`) |
-| Mutants killed | 30 drawn | 29 killed, 1 waived as equivalent | `make mutants` |
-| Formal proofs | pass | 9 of 9 | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | 1,452 s: `make test` 716 s, `make coverage` 391 s, `make formal` 184 s, `make mutants` 52 s, the rest 109 s | `.ci/run` restricted to two cores |
-| Protocol models | pass, each run under 5 minutes | all pass, the longest run 214 s on 2 cores (606 s for the whole target) | `make model` |
-
-Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the store queue (98,074
-cells) and the load queue (96,791 cells).
-
 ## Known issues
 
-Each known issue is listed with its reason. The first three are failing tests
-that stay in the list, marked `known` in `dv/tests.txt`. Their figures are
-from `make test` (seed 1), and the misses by PC from single simulator runs
-with every miss printed.
+Each known issue is listed with its reason. The first three are tests that
+stay in the list, marked `known` in `dv/tests.txt` because they miss the
+forwarding target in at least one simulator. Their figures are from `make
+test` (seed 1), simulator first and Verilator second, and the kinds of
+their misses are printed by the tests.
 
-- `replay_spill_fill` forwards 89.3 % (simulator) and 92.0 % (Verilator) of
-  its warm cases, against the 97 % target. The simulator's 139 misses are 57
-  drain waits, 77 L1 reads and 5 ordering flushes. The load at
-  `0x800000d4` waits for the drain in 40 instances, because its store at
-  `0x800000a8` is evicted from the store index table by the two younger
-  stores to other bytes of its word, so training from a filter wait finds no
-  way for it. In 44 of the L1 reads the store drained within five cycles of
-  the load's first select.
-- `replay_list_walk` forwards 93.7 % (simulator) and 90.8 % (Verilator). The
-  simulator's 34 misses are 19 L1 reads, 9 drain waits and 6 ordering
-  flushes. The largest group is 13 L1 reads at PCs `0x8000012c` and
-  `0x80000130` of the in-place list reversal, whose FP names another store
-  and which have no FP1, so they do not walk.
-- `replay_store_distance` forwards 28 of 29 cases in Verilator, the other
-  waiting for the drain, and all 28 in the simulator.
-- Loads of a store-heavy stream still meet counts of unrelated stores in the
-  searched-store filter and wait for the drain: `fairness_store_miss`'s
-  stream commits 0.976 loads per cycle alone (`make test`), against 1.53
-  with the earlier four-store search window and 32 buckets. Training from a
-  filter wait lowered it from 1.132. The store index table holds no address,
-  so a way of another word in the load's bucket trains a distance to an
-  unrelated store, and each such training holds the thread's dispatch. With
-  the training limited to loads without a prediction the rate stays at
-  1.132, and `list_walk` then forwards 91.3 % instead of 93.7 % in the
-  simulator (single runs, seed 1).
+- `replay_list_walk` forwards @@LW@@ of its warm cases, against the 97 %
+  target. The simulator's 30 misses are 12 L1 reads, 13 drain waits and 5
+  ordering flushes. Most fall where the in-place list reversal starts a new
+  pass, at PCs `0x8000012c` and `0x80000130`, whose first predicted store
+  names another store and which have no second predicted store, so they do
+  not walk and the table is not used for them.
+- `replay_spill_fill` forwards @@SF@@. The simulator's 17 misses are 8 L1
+  reads, 7 drain waits and 2 ordering flushes.
+- `replay_store_distance` forwards @@SD@@ cases.
+- A wait hint is written only in a cycle in which no dispatch slot reads the
+  predictor, and a newer hint of the thread replaces a pending one, so in a
+  stream that dispatches a load in most cycles some hints are replaced
+  before they are written and their loads wait on the filter again.
+- The way exemption of the filter is not used while the load's thread holds
+  an SC or AMO in the SQ. This keeps a load that forwards from a store older
+  than an SC without `aq` from committing a value older than the SC's (row
+  T1 of `doc/design_review.rst`), at the cost of drain waits for loads that
+  meet the filter near LR/SC sequences.
+- The store index table's partial tag is word-address bits 10 to 5, which
+  the bucket hash also folds in. Two words of one bucket that differ only
+  in higher bits share a partial tag and are not told apart, which costs a
+  compare but never a wrong forward.
+- The table's floor is not lowered when a flush removes the store that set
+  it, and stays until the drain passes that tag, so after a flush the table
+  may refuse more stores than it needs to.
+- The SQ unit test never varies word-address bits 5 to 10, so a fault in the
+  partial tag is found only by the table's unit test and the top-level
+  tests.
 - An SC or AMO of one thread waits while the other thread's is running,
   because one sequencer serves both.
 - The scheduling matrix, the ordering checker, the filter and the
@@ -257,5 +208,9 @@ with every miss printed.
   final extraction uses one RC model for both. There is no on-chip
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
+- Two pieces of logic are written twice: the address stages of
+  `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
+  the predictor's training sequence and its hint engine each form the
+  trained word (own vector or zero, with the distance bit set).
 - Reference traces are generated outside CI, with the cross compiler and the
   PyPI `spike` package (`dv/tests/cases/README.rst`).
