@@ -129,10 +129,10 @@ runs the test list again in a Verilator build with line and branch coverage
 and fails below 90 % of the RTL's lines or branches (the predictor RAM model
 is excluded, and runs of known issues are not counted), or when a cover
 point of the test plan (`dv/README.rst`, Section 8) is not hit and not listed
-there as unreachable. `make mutants`
-applies each of the 30 drawn faults of `dv/mutants/mutants.tsv` (deliberate
-test bugs, applied to a copy) and runs its unit's test, and fails on a
-survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
+there as unreachable. `make mutants` applies each of the 36 drawn faults
+of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy; 30 in
+the first draw and 6 later on the store index table) and runs its unit's
+test, and fails on a survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
 scheduling matrix, the ordering checker, the filter and the allocator's free
 lists at reduced sizes, the ownership check and the allocator's pick and
 count trees at full size) and fails on any failed, undecided or timed-out
