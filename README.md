@@ -82,12 +82,12 @@ requirements' figures, and each row names the make target that measured it.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by the store index table (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter). The store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | @@REPLAY@@ | `make test` (`replay_*`) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | @@MIXED@@ | `make test` |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | @@FAIR@@ | `make test` (`fairness_store_miss`) |
-| Thread B's committed-load rate beside A's load that leaves a wait hint in every instance | at least 85 % of solo | @@HINTFAIR@@ | `make test` (`hint_fairness`) |
-| Completed and committed stores per cycle, one store a cycle | at least 0.9 | @@STREAM@@ | `make test` (`store_stream`) |
-| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | @@LDST@@ | `make test` (`ld_st_loop`) |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.7 % and 98.2 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 94.8 % and 93.5 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | 86.0 % and 86.1 % | `make test` |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
+| Thread B's committed-load rate beside A's load that leaves a wait hint in every instance | at least 85 % of solo | 93.7 % and 93.6 % in the simulator, 93.5 % and 93.6 % in Verilator (each thread as B, 1.987 loads per cycle alone), B's `disp_ready` never low | `make test` (`hint_fairness`) |
+| Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
+| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | @@COV@@ | `make coverage` |
@@ -146,21 +146,20 @@ The tools that run each step are listed in `tools/README.rst`.
 
 ## Known issues
 
-Each known issue is listed with its reason. The first three are tests that
-stay in the list, marked `known` in `dv/tests.txt` because they miss the
-forwarding target in at least one simulator. Their figures are from `make
-test` (seed 1), simulator first and Verilator second, and the kinds of
-their misses are printed by the tests.
+Each known issue is listed with its reason. The first is a test that stays
+in the list, marked `known` in `dv/tests.txt` because it misses the
+forwarding target. Its figures are from `make test` (seed 1), simulator
+first and Verilator second, and the kinds of its misses are printed by the
+test.
 
-- `replay_list_walk` forwards @@LW@@ of its warm cases, against the 97 %
-  target. The simulator's 30 misses are 12 L1 reads, 13 drain waits and 5
-  ordering flushes. Most fall where the in-place list reversal starts a new
-  pass, at PCs `0x8000012c` and `0x80000130`, whose first predicted store
-  names another store and which have no second predicted store, so they do
-  not walk and the table is not used for them.
-- `replay_spill_fill` forwards @@SF@@. The simulator's 17 misses are 8 L1
-  reads, 7 drain waits and 2 ordering flushes.
-- `replay_store_distance` forwards @@SD@@ cases.
+- `replay_list_walk` forwards 94.8 % (simulator) and 93.5 % (Verilator) of
+  its warm cases, against the 97 % target. The simulator's 30 misses are 12
+  L1 reads, 13 drain waits and 5 ordering flushes. Of the 20 misses the
+  simulator run prints, 10 are loads at PCs `0x8000012c` and `0x80000130`
+  where the in-place reversal starts a new pass. On the two-way table such
+  loads had a first predicted store naming another store and no second
+  predicted store, so they did not walk; this was not examined again on the
+  four-way table.
 - A wait hint is written only in a cycle in which no dispatch slot reads the
   predictor, and a newer hint of the thread replaces a pending one, so in a
   stream that dispatches a load in most cycles some hints are replaced
