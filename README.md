@@ -103,7 +103,7 @@ requirements' figures, and each row names the make target that measured it.
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | @@MUT@@ | `make mutants` |
 | Formal proofs | pass | @@FORMAL@@ | `make formal` |
 | CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | @@CI@@ | `.ci/run` restricted to two cores |
-| Protocol models | pass, each run under 5 minutes | @@MODEL@@ | `make model` |
+| Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
 `build/synth/summary.txt`. The largest units are the store queue (106,787
@@ -195,8 +195,8 @@ test.
 - The store-to-load rule for a load with no predicted store: it reads the L1
   even when an older store has its address and data, and is then executed
   again by an ordering flush. Values are correct.
-- `make model` takes 606 s on 2 cores in all. Each run stays under its five
-  minutes, with the training hold of dispatch fixed at four cycles in the
+- `make model` checks for 587 s in all, besides compiling the models. Each
+  run stays under its five minutes, with the training hold of dispatch fixed at four cycles in the
   model.
 - The equivalence checker's control rule is off, because with it on the
   check of the whole design ends with no answer on the reset synchronizer
