@@ -90,8 +90,8 @@ requirements' figures, and each row names the make target that measured it.
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | @@COV@@ | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | @@POINTS@@ | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (95 counted runs, before `spill_fill` and `store_distance` were counted) | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | 177 of 178 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +97.8 ps with the 5 % synthesis margin (AMO ALU), +49.8 ps by the layout estimate | `make synth` |
 | Cells, area, flops | none | 299,952 cells, 49,825 um2, 48,144 flops (7,456 of them in the store index table), 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +464.8, +629.2, +449.7, +1287.2, +232.8, +315.8, +387.5, +343.2, +623.3, +648.5 ps | `make synth` |
