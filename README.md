@@ -100,9 +100,9 @@ requirements' figures, and each row names the make target that measured it.
 | Layout area, cells, power | none | 54,717 um2 at 55 % utilization, 351,569 cells besides fill, decap and tap cells, 2 SRAM macros; 38.6 mW (WC) and 60.7 mW (BC) at the timer's default switching activity | `make layout` |
 | Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 428 s | `make equiv-routed` (part of `make pnr`) |
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,831 samples after reset | `make gatesim` (part of `make pnr`) |
-| Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | @@MUT@@ | `make mutants` |
-| Formal proofs | pass | @@FORMAL@@ | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | @@CI@@ | `.ci/run` restricted to two cores |
+| Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
+| Formal proofs | pass | 9 of 9 in 416 s on two shared cores, the allocator's free lists 294 s | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 3,873 s on the release RTL, with layout, the protocol models and a second CI run sharing the machine; `make formal` 416 s and `make mutants` 163 s of it. A quiet two-core run of the previous release candidate took 1,452 s | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
