@@ -102,7 +102,7 @@ requirements' figures, and each row names the make target that measured it.
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,831 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
 | Formal proofs | pass | 9 of 9 in 416 s on two shared cores, the allocator's free lists 294 s | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 3,873 s on the release RTL, with layout, the protocol models and a second CI run sharing the machine; `make formal` 416 s and `make mutants` 163 s of it. A quiet two-core run of the previous release candidate took 1,452 s | `.ci/run` restricted to two cores |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 3,873 s on the release RTL, with layout, the protocol models and a second CI run sharing the machine; `make formal` 416 s and `make mutants` 163 s of it. A two-core run of the previous landed revision on a quiet machine took 1,452 s | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
@@ -207,6 +207,9 @@ test.
   final extraction uses one RC model for both. There is no on-chip
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
+- The half-hour aim of CI is not shown on this revision: its one `.ci/run`
+  took 3,873 s on two cores while layout, the protocol models and another
+  CI run used the other cores. No run on a quiet machine was made.
 - Two pieces of logic are written twice: the address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
