@@ -213,6 +213,8 @@ test.
 - Two pieces of logic are written twice: the address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
-  trained word (own vector or zero, with the distance bit set).
+  trained word (own vector or zero, with the distance bit set). A third is
+  done twice rather than written twice: the LQ passes on one hint per
+  thread, and the hint engine chooses one per thread again.
 - Reference traces are generated outside CI, with the cross compiler and the
   PyPI `spike` package (`dv/tests/cases/README.rst`).
