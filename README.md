@@ -210,7 +210,7 @@ test.
 - The half-hour aim of CI is not shown on this revision: its one `.ci/run`
   took 3,873 s on two cores while layout, the protocol models and another
   CI run used the other cores. No run on a quiet machine was made.
-- Two pieces of logic are written twice: the address stages of
+- Some logic is repeated. The address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
   trained word (own vector or zero, with the distance bit set). A third is
