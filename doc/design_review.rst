@@ -287,3 +287,48 @@ T5    The partial-tag matches of the load pipe    Requirement   None in the desi
                                                                 four) apart from the SQ comparison
                                                                 count.
 ====  ==========================================  ============  ====================================  ==========================================
+
+7. Change review: L1 data cache
+===============================
+
+The plan of the L1 data cache was reviewed before its RTL was written, with
+only the requirements, the cache plan and the LSU's L1 interface at hand.
+The review found the faults of the following table. Each fix is in the
+cache's interface specification and in the design, and the protocol models
+(see the cache's protocol model document) check each rule.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+C1    A probe toN of line X takes the pipe while  Data          A locked load of the line in its      ``c1_probe_lock`` (a probe of the AMO's
+      a locked load of X is in its second         corruption    second or third cycle counts as       line in each cycle around the locked
+      cycle. The load sets the lock and hits,                   holding the lock when the probe asks  load) and the pipeline model.
+      the probe then invalidates X, and the                     for the pipe. A locked load that
+      unlocking write finds the line gone.                      meets a state write to its line in
+                                                                those cycles replays.
+C2    Victim V, held in S, is chosen for a miss   Data          The victim is leaving from the        ``c2_victim_store`` (a store and a
+      to Y. A store to V then allocates an        corruption    allocation to its eviction. A         locked load to a chosen victim) and the
+      upgrade that keeps V's way, the eviction                  drain, SC or locked load that finds   pipeline model.
+      invalidates V, and both fills write the                   a leaving line is retried or
+      way, so Y is lost with no Release.                        replayed.
+C3    A tag row holds four ways and the macro     Data          A tag write reads the row from the    ``c3_tag_merge`` (two outstanding fills
+      has no write mask. Two fills to one set     corruption    drain and probe copy in the cycle     to one tag row, completed in both
+      write rows built from stale reads, so one                 before, merges the tag and writes     orders) and the pipeline model.
+      overwrites the other's tag.                               the row to all three copies. Tag
+                                                                writes go one at a time.
+C4    Drains A and B to different rows of one     Data          Hits enter a four-entry write queue   ``c4_bank_rows`` (stores to page-aligned
+      bank are accepted back to back, and A's     corruption    that merges stores to one row and     arrays in turn, values and throughput
+      write and B's read need the one bank port   or budget     does its read-modify-write when the   checked) and ``drain_rate``.
+      in the same cycle.                                        bank is free. Drain ready is low
+                                                                with fewer than two entries free.
+                                                                The one-drain-a-cycle target
+                                                                excludes stores alternating between
+                                                                two rows of one bank.
+C5    A retry given inside a refusal window       Hang          Only a refusal outside a window, or   ``c5_window`` (writeback buffer full
+      opens a new window, so each resend lands                  of the resend itself, opens a         with two drains in flight, then freed)
+      in the previous retry's window and the                    window.                               and the pipeline model.
+      thread never drains again.
+C6    Two cores doing AMOs on one line take it    Hang          After the fill of an MSHR that a      ``c6_amo_pingpong`` (two cores in AMO
+      from each other between each fill and the   (livelock)    store, SC or locked load allocated,   contention on one line, with a progress
+      retried access.                                           probes of the line wait 32 cycles.    bound) and the message model.
+====  ==========================================  ============  ====================================  ==========================================
