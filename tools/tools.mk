@@ -49,7 +49,7 @@ SIM_RUN_ERROR_RE   := ^(ERROR|FATAL):
 # -----------------------------------------------------------------------------
 ELAB_CMD        = $(ELAB_EXE) lint --top $(DUT_TOP) --rules chip --no-latches \
                   --clock $(DUT_CLOCK) --reset $(DUT_RESET) \
-                  --blackbox $(RAM_MACRO) \
+                  $(addprefix --blackbox ,$(RAM_MACRO)) \
                   --lists $(ELAB_DIR)/$(DUT_TOP)_ --elab $(ELAB_DIR)/$(DUT_TOP).elab \
                   -f $(RTL_F) $(RAM_MACRO_V)
 
