@@ -1749,6 +1749,11 @@ module tb_nas_dc_mshr;
     forced_idle();
     forced[2] = new_req(2, DC_TAG_W'(44'h205_0000_0000), set);
     step();
+
+    // A script resumes before the clock edge that takes the request, so the
+    // exclusions stay until one idle cycle has passed
+    forced_idle();
+    step();
     tag_lock_valid  = 1'b0;
     ldp0_lockhit_l1 = 1'b0;
     ldp0_lockhit_l2 = 1'b0;
@@ -1776,6 +1781,8 @@ module tb_nas_dc_mshr;
       ldp0_lockhit_way_l2 = DC_WAY_W'(k == 2 ? 0 : 7);
       t_plru[set]         = plru_aim(k == 0 ? 2 : (k == 1 ? 5 : 0));
       forced[r]           = new_req(r, DC_TAG_W'(44'h200_0000_0000 + n), set);
+      step();
+      forced_idle();
       step();
       tag_lock_valid  = 1'b0;
       ldp0_lockhit_l1 = 1'b0;
