@@ -32,6 +32,7 @@ MODEL_NAMES         := l1_messages l1_messages_no_sc_exempt \
 
 model: model-l1-messages model-sc-deadlock model-ordering-pipe \
        model-ordering-pipe-two-thread model-ordering-pipe-walk
+model: model-dc-messages model-dc-pipeline model-dc-pipeline-drains
 
 # ------------------------------------------------------------------------------
 # Model sources, one per run
@@ -153,3 +154,82 @@ model-alternatives: $(foreach n,$(MODEL_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).verif
 	$(call MODEL_ALT_RUN,alt_pipe_walk_exempt_fp) asserts "$(MODEL_WRONG_VALUE)"
 	$(call MODEL_ALT_RUN,alt_pipe_request_after_training) asserts \
 	  "load committed with a violation flagged"
+
+# ------------------------------------------------------------------------------
+# Data cache models
+# ------------------------------------------------------------------------------
+
+DC_ALT_SCRIPT       := $(MODEL_DIR)/dc_alternatives.py
+DC_ALT_MSG          := no_probe_hold probe_ignores_lock probe_before_release \
+                       acquire_before_release_ack match_filled_mshr
+DC_ALT_PIPE         := no_locked_load_check no_lock_hit_replay no_leaving \
+                       leaving_clears_in_s1 locked_load_s_first \
+                       slot_in_tag_write window_reopens
+DC_ALT_NAMES        := $(addprefix alt_dcmsg_,$(DC_ALT_MSG)) \
+                       $(addprefix alt_dcpipe_,$(DC_ALT_PIPE))
+DC_MODEL_NAMES      := dc_messages dc_pipeline dc_pipeline_drains
+
+.PHONY: model-dc-messages model-dc-pipeline model-dc-pipeline-drains \
+        model-dc-alternatives
+
+$(MODEL_BUILD_DIR)/dc_messages.m: $(MODEL_DIR)/dc_messages.m
+	mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_BUILD_DIR)/dc_pipeline.m: $(MODEL_DIR)/dc_pipeline.m
+	mkdir -p $(@D)
+	cp $< $@
+
+# two threads, three drains and one load, for the refusal windows
+$(MODEL_BUILD_DIR)/dc_pipeline_drains.m: $(MODEL_DIR)/dc_pipeline.m
+	mkdir -p $(@D)
+	sed -e 's/^\(  DRAIN_RUN *: *\)false;/\1true;/' $< > $@
+	grep -q '^  DRAIN_RUN *: *true;' $@
+
+$(MODEL_BUILD_DIR)/alt_dcmsg_%.m: $(MODEL_DIR)/dc_messages.m $(DC_ALT_SCRIPT)
+	mkdir -p $(@D)
+	python3 $(DC_ALT_SCRIPT) $* $< $@
+
+$(MODEL_BUILD_DIR)/alt_dcpipe_%.m: $(MODEL_DIR)/dc_pipeline.m $(DC_ALT_SCRIPT)
+	mkdir -p $(@D)
+	python3 $(DC_ALT_SCRIPT) $* $< $@
+
+.PRECIOUS: $(foreach n,$(DC_MODEL_NAMES) $(DC_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).m \
+           $(MODEL_BUILD_DIR)/$(n).c $(MODEL_BUILD_DIR)/$(n).verifier)
+
+model-dc-messages: $(MODEL_BUILD_DIR)/dc_messages.verifier
+	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/dc_messages.log $(MODEL_TIMEOUT) pass
+
+model-dc-pipeline: $(MODEL_BUILD_DIR)/dc_pipeline.verifier
+	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/dc_pipeline.log $(MODEL_TIMEOUT) pass
+
+model-dc-pipeline-drains: $(MODEL_BUILD_DIR)/dc_pipeline_drains.verifier
+	sh $(MODEL_RUN) $< $(MODEL_BUILD_DIR)/dc_pipeline_drains.log \
+	  $(MODEL_TIMEOUT) pass
+
+# Each copy must fail with the named check (see the findings in the data
+# cache protocol models document)
+model-dc-alternatives: $(foreach n,$(DC_ALT_NAMES),$(MODEL_BUILD_DIR)/$(n).verifier)
+	$(call MODEL_ALT_RUN,alt_dcmsg_no_probe_hold) asserts \
+	  "store or locked load missed again after its fill"
+	$(call MODEL_ALT_RUN,alt_dcmsg_probe_ignores_lock) asserts \
+	  "probe took a locked line"
+	$(call MODEL_ALT_RUN,alt_dcmsg_probe_before_release) asserts \
+	  "held state differs from the directory"
+	$(call MODEL_ALT_RUN,alt_dcmsg_acquire_before_release_ack) asserts \
+	  "Acquire from a cache the directory lists"
+	$(call MODEL_ALT_RUN,alt_dcmsg_match_filled_mshr) violates \
+	  "every access finishes"
+	$(call MODEL_ALT_RUN,alt_dcpipe_no_locked_load_check) pass
+	$(call MODEL_ALT_RUN,alt_dcpipe_no_lock_hit_replay) asserts \
+	  "lock only on a valid unique line"
+	$(call MODEL_ALT_RUN,alt_dcpipe_no_leaving) asserts \
+	  "two MSHRs never share a way or a line"
+	$(call MODEL_ALT_RUN,alt_dcpipe_leaving_clears_in_s1) asserts \
+	  "two MSHRs never share a way or a line"
+	$(call MODEL_ALT_RUN,alt_dcpipe_locked_load_s_first) asserts \
+	  "two MSHRs never share a way or a line"
+	$(call MODEL_ALT_RUN,alt_dcpipe_slot_in_tag_write) asserts \
+	  "tag row holds the tag of every valid way"
+	$(call MODEL_ALT_RUN,alt_dcpipe_window_reopens) asserts \
+	  "resend refused inside a window"
