@@ -397,7 +397,6 @@ module nas_dc_ldpipe (
       reg  [DC_LINE_W-1:0] line_l2;
       reg  [ DC_WAY_W-1:0] way_l2;
       wire [ DC_SET_W-1:0] set_l2;
-      wire                 met_l2;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -421,12 +420,13 @@ module nas_dc_ldpipe (
       assign set_l2 = line_l2[DC_SET_W-1:0];
       assign lock_pending_l2 = lockhit_q_l2;
 
-      // A state write to the line in L2 lands after the L1 check, so the hit
-      // is turned into a replay here and the lock is left free.
-      assign met_l2 = stp_st_we_s1 && (stp_st_set_s1 == set_l2) && (stp_st_way_s1 == way_l2);
-      assign lock_lost_l2 = lockhit_q_l2 && (met_q_l2 || met_l2);
+      // Only a state write met in L1 can void the hit. A write in L2 would
+      // need a probe or eviction of the line with S0 in L1, which the S-pipe
+      // refuses while the locked load is there, and a fill writes only an
+      // invalid way or its own line held in S.
+      assign lock_lost_l2 = lockhit_q_l2 && met_q_l2;
 
-      assign ldp_lock_set_l2 = lockhit_q_l2 && !met_q_l2 && !met_l2;
+      assign ldp_lock_set_l2 = lockhit_q_l2 && !met_q_l2;
       assign ldp_lock_set_set_l2 = set_l2;
       assign ldp_lock_set_way_l2 = way_l2;
       assign ldp_lock_set_line_l2 = line_l2;

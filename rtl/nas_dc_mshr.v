@@ -520,11 +520,8 @@ module nas_dc_mshr (
   // ===========================================================================
   // Allocation
   // ===========================================================================
-  wire [    REQS-1:0] req_gnt;
-  wire                alloc_any;
-  wire                turn_upgrade;
-  wire [DC_WAY_W-1:0] turn_own_way;
-  wire [DC_WAY_W-1:0] turn_victim_way;
+  wire [REQS-1:0] req_gnt;
+  wire            alloc_any;
 
   genvar grant;
   generate
@@ -533,18 +530,62 @@ module nas_dc_mshr (
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Fields of the requester on turn
+  // ---------------------------------------------------------------------------
+  // The turn has three values, so the fields are picked by a one-hot select
+  // rather than indexed by the two-bit number.
+  wire [REQS-1:0] turn_sel;
+
+  genvar sel;
+  generate
+    for (sel = 0; sel < REQS; sel = sel + 1) begin : g_turn_sel
+      assign turn_sel[sel] = (turn == sel);
+    end
+  endgenerate
+
+  reg                 turn_upgrade;
+  reg [ DC_WAY_W-1:0] turn_own_way;
+  reg [ DC_WAY_W-1:0] turn_victim_way;
+  reg [DC_LINE_W-1:0] turn_line;
+  reg [DC_GROW_W-1:0] turn_grow;
+  reg                 turn_hold;
+  reg                 turn_victim_valid;
+  reg [ DC_TAG_W-1:0] turn_victim_tag;
+
+  always @(*) begin : p_turn_fields
+    integer r;
+    turn_upgrade      = 1'b0;
+    turn_own_way      = {DC_WAY_W{1'b0}};
+    turn_victim_way   = {DC_WAY_W{1'b0}};
+    turn_line         = {DC_LINE_W{1'b0}};
+    turn_grow         = {DC_GROW_W{1'b0}};
+    turn_hold         = 1'b0;
+    turn_victim_valid = 1'b0;
+    turn_victim_tag   = {DC_TAG_W{1'b0}};
+    for (r = 0; r < REQS; r = r + 1) begin
+      turn_upgrade = turn_upgrade | (turn_sel[r] & req_upgrade[r]);
+      turn_own_way = turn_own_way | ({DC_WAY_W{turn_sel[r]}} & req_way[r*DC_WAY_W+:DC_WAY_W]);
+      turn_victim_way   = turn_victim_way |
+          ({DC_WAY_W{turn_sel[r]}} & victim_way[r*DC_WAY_W+:DC_WAY_W]);
+      turn_line = turn_line | ({DC_LINE_W{turn_sel[r]}} & req_line[r*DC_LINE_W+:DC_LINE_W]);
+      turn_grow = turn_grow | ({DC_GROW_W{turn_sel[r]}} & req_grow[r*DC_GROW_W+:DC_GROW_W]);
+      turn_hold = turn_hold | (turn_sel[r] & req_hold[r]);
+      turn_victim_valid = turn_victim_valid | (turn_sel[r] & victim_valid[r]);
+      turn_victim_tag   = turn_victim_tag |
+          ({DC_TAG_W{turn_sel[r]}} & victim_tag[r*DC_TAG_W+:DC_TAG_W]);
+    end
+  end
+
   assign alloc_any           = |req_gnt;
-  assign turn_upgrade        = req_upgrade[turn];
-  assign turn_own_way        = req_way[turn*DC_WAY_W+:DC_WAY_W];
-  assign turn_victim_way     = victim_way[turn*DC_WAY_W+:DC_WAY_W];
 
   assign alloc_we            = {DC_MSHRS{alloc_any}} & (FIRST_ENTRY << free_id);
-  assign alloc_line          = req_line[turn*DC_LINE_W+:DC_LINE_W];
-  assign alloc_grow          = req_grow[turn*DC_GROW_W+:DC_GROW_W];
+  assign alloc_line          = turn_line;
+  assign alloc_grow          = turn_grow;
   assign alloc_way           = turn_upgrade ? turn_own_way : turn_victim_way;
-  assign alloc_hold          = req_hold[turn];
-  assign alloc_victim        = !turn_upgrade && victim_valid[turn];
-  assign alloc_victim_tag    = victim_tag[turn*DC_TAG_W+:DC_TAG_W];
+  assign alloc_hold          = turn_hold;
+  assign alloc_victim        = !turn_upgrade && turn_victim_valid;
+  assign alloc_victim_tag    = turn_victim_tag;
 
   assign mshr_alloc_gnt_l1   = req_gnt[DC_LD_PORTS-1:0];
   assign mshr_alloc_id_l1    = {DC_LD_PORTS{free_id}};
@@ -633,7 +674,9 @@ module nas_dc_mshr (
   assign grant_stou = (entry_grow[link_d_mshr*DC_GROW_W+:DC_GROW_W] == DC_GROW_STOU);
   assign grant_dataless_ok = grant_stou && !entry_needs_data[link_d_mshr];
 
-  assign mshr_d_ready = !(link_d_has_data && data_hold_bank[grant_bank]);
+  // An idle entry's fields follow the allocation inputs, so ready looks at
+  // the bank only for a busy entry.
+  assign mshr_d_ready = !(link_d_has_data && entry_busy[link_d_mshr] && data_hold_bank[grant_bank]);
 
   assign grant_beat = link_d_valid && (link_d_kind == DC_D_GRANT) && mshr_d_ready;
   assign grant_take = grant_beat && entry_grant_wait[link_d_mshr] &&

@@ -155,12 +155,32 @@ module nas_dc_mshr_entry (
     end
   end
 
+  // Registered copies of three phase decodes. The idle copy enables the
+  // field loads, so their hundred-odd flops do not load the busy net that the
+  // matchers and the allocator read. The eviction and fill requests start the
+  // slot picks, whose chosen fields feed the S-pipe's locked-line check.
+  reg idle_q;
+  reg evict_req_q;
+  reg fill_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q      <= 1'b1;
+      evict_req_q <= 1'b0;
+      fill_req_q  <= 1'b0;
+    end else begin
+      idle_q      <= (phase_next == PH_IDLE);
+      evict_req_q <= (phase_next == PH_EVICT);
+      fill_req_q  <= (phase_next == PH_FILL);
+    end
+  end
+
   assign busy        = (phase_q != PH_IDLE);
   assign leaving     = (phase_q == PH_EVICT) || (phase_q == PH_EVICT_WAIT);
-  assign evict_req   = (phase_q == PH_EVICT);
+  assign evict_req   = evict_req_q;
   assign acquire_req = (phase_q == PH_ACQUIRE);
   assign grant_wait  = (phase_q == PH_GRANT);
-  assign fill_req    = (phase_q == PH_FILL);
+  assign fill_req    = fill_req_q;
   assign fill_wait   = (phase_q == PH_FILL_WAIT);
   assign ack_req     = (phase_q == PH_ACK);
 
@@ -174,8 +194,10 @@ module nas_dc_mshr_entry (
   reg [ DC_TAG_W-1:0] victim_tag_q;
   reg [  DC_WB_W-1:0] wb_q;
 
+  // The fields follow the allocation inputs while the entry is idle, so the
+  // allocation enable drives only the phase. No reader looks at an idle entry.
   always @(posedge clk) begin
-    if (alloc_we) begin
+    if (idle_q) begin
       line_q       <= alloc_line;
       grow_q       <= alloc_grow;
       way_q        <= alloc_way;
@@ -219,9 +241,9 @@ module nas_dc_mshr_entry (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       needs_data_q <= 1'b0;
-    end else if (alloc_we) begin
+    end else if (idle_q) begin
       needs_data_q <= 1'b0;
-    end else if (upgrade_lost && busy) begin
+    end else if (upgrade_lost) begin
       needs_data_q <= 1'b1;
     end
   end

@@ -130,17 +130,21 @@ module nas_dc_tag (
   // ===========================================================================
   // Set registers of the readers
   // ===========================================================================
-  reg [DC_LD_PORTS*DC_SET_W-1:0] ldp_set_l1_q;
-  reg [            DC_SET_W-1:0] stp_set_s1_q;
+  // Each reader's set is decoded before the flop, so the state reads below
+  // are a plain AND-OR over the sets, with no index decode after the clock.
+  localparam [DC_SETS-1:0] FIRST_SET = {{(DC_SETS - 1) {1'b0}}, 1'b1};
+
+  reg [DC_LD_PORTS*DC_SETS-1:0] ldp_set_sel_l1_q;
+  reg [            DC_SETS-1:0] stp_set_sel_s1_q;
 
   genvar port;
   generate
     for (port = 0; port < DC_LD_PORTS; port = port + 1) begin : g_set_l1
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ldp_set_l1_q[port*DC_SET_W+:DC_SET_W] <= {DC_SET_W{1'b0}};
+          ldp_set_sel_l1_q[port*DC_SETS+:DC_SETS] <= FIRST_SET;
         end else if (ldp_valid_l0[port]) begin
-          ldp_set_l1_q[port*DC_SET_W+:DC_SET_W] <= ldp_set_l0[port*DC_SET_W+:DC_SET_W];
+          ldp_set_sel_l1_q[port*DC_SETS+:DC_SETS] <= FIRST_SET << ldp_set_l0[port*DC_SET_W+:DC_SET_W];
         end
       end
     end
@@ -148,9 +152,9 @@ module nas_dc_tag (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stp_set_s1_q <= {DC_SET_W{1'b0}};
+      stp_set_sel_s1_q <= FIRST_SET;
     end else if (stp_rd_s0) begin
-      stp_set_s1_q <= stp_set_s0;
+      stp_set_sel_s1_q <= FIRST_SET << stp_set_s0;
     end
   end
 
@@ -327,6 +331,33 @@ module nas_dc_tag (
     end
   endfunction
 
+  // The touches are registered and applied in the next cycle, in the same
+  // order. They arrive late, from the bank grant and the S-pipe's hit, and
+  // would otherwise have to fan out to every set in what is left of the cycle.
+  reg [         DC_LD_PORTS-1:0] ldp_touch_q;
+  reg [DC_LD_PORTS*DC_SET_W-1:0] ldp_touch_set_q;
+  reg [DC_LD_PORTS*DC_WAY_W-1:0] ldp_touch_way_q;
+  reg                            stp_touch_q;
+  reg [            DC_SET_W-1:0] stp_touch_set_q;
+  reg [            DC_WAY_W-1:0] stp_touch_way_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldp_touch_q <= {DC_LD_PORTS{1'b0}};
+      stp_touch_q <= 1'b0;
+    end else begin
+      ldp_touch_q <= ldp_touch_l1;
+      stp_touch_q <= stp_touch_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    ldp_touch_set_q <= ldp_touch_set_l1;
+    ldp_touch_way_q <= ldp_touch_way_l1;
+    stp_touch_set_q <= stp_touch_set_s1;
+    stp_touch_way_q <= stp_touch_way_s1;
+  end
+
   reg  [PLRU_BITS-1:0] plru_q;
   wire [PLRU_BITS-1:0] plru_next;
 
@@ -341,16 +372,16 @@ module nas_dc_tag (
       wire [DC_PLRU_W-1:0] after0;
       wire [DC_PLRU_W-1:0] after1;
 
-      assign touch0 = ldp_touch_l1[0] && (ldp_touch_set_l1[0+:DC_SET_W] == SET_ID);
-      assign touch1 = ldp_touch_l1[1] && (ldp_touch_set_l1[DC_SET_W+:DC_SET_W] == SET_ID);
-      assign touch_stp = stp_touch_s1 && (stp_touch_set_s1 == SET_ID);
+      assign touch0 = ldp_touch_q[0] && (ldp_touch_set_q[0+:DC_SET_W] == SET_ID);
+      assign touch1 = ldp_touch_q[1] && (ldp_touch_set_q[DC_SET_W+:DC_SET_W] == SET_ID);
+      assign touch_stp = stp_touch_q && (stp_touch_set_q == SET_ID);
 
       assign after0 = touch0 ? plru_touch(
-          plru_q[set_idx*DC_PLRU_W+:DC_PLRU_W], ldp_touch_way_l1[0+:DC_WAY_W]
+          plru_q[set_idx*DC_PLRU_W+:DC_PLRU_W], ldp_touch_way_q[0+:DC_WAY_W]
       ) : plru_q[set_idx*DC_PLRU_W+:DC_PLRU_W];
-      assign after1 = touch1 ? plru_touch(after0, ldp_touch_way_l1[DC_WAY_W+:DC_WAY_W]) : after0;
+      assign after1 = touch1 ? plru_touch(after0, ldp_touch_way_q[DC_WAY_W+:DC_WAY_W]) : after0;
       assign plru_next[set_idx*DC_PLRU_W+:DC_PLRU_W] = touch_stp ? plru_touch(
-          after1, stp_touch_way_s1
+          after1, stp_touch_way_q
       ) : after1;
     end
   endgenerate
@@ -366,23 +397,47 @@ module nas_dc_tag (
   // ===========================================================================
   // State reads
   // ===========================================================================
+  function [DC_WAYS-1:0] set_ways;
+    input [LINES-1:0] bits;
+    input [DC_SETS-1:0] set_sel;
+    integer set_num;
+    begin
+      set_ways = {DC_WAYS{1'b0}};
+      for (set_num = 0; set_num < DC_SETS; set_num = set_num + 1) begin
+        set_ways = set_ways | ({DC_WAYS{set_sel[set_num]}} & bits[set_num*DC_WAYS+:DC_WAYS]);
+      end
+    end
+  endfunction
+
+  function [DC_PLRU_W-1:0] set_plru;
+    input [PLRU_BITS-1:0] bits;
+    input [DC_SETS-1:0] set_sel;
+    integer set_num;
+    begin
+      set_plru = {DC_PLRU_W{1'b0}};
+      for (set_num = 0; set_num < DC_SETS; set_num = set_num + 1) begin
+        set_plru = set_plru | ({DC_PLRU_W{set_sel[set_num]}} & bits[set_num*DC_PLRU_W+:DC_PLRU_W]);
+      end
+    end
+  endfunction
+
   generate
     for (port = 0; port < DC_LD_PORTS; port = port + 1) begin : g_state_l1
-      wire [DC_SET_W-1:0] set;
+      wire [DC_SETS-1:0] set_sel;
 
-      assign set                                    = ldp_set_l1_q[port*DC_SET_W+:DC_SET_W];
+      assign set_sel                                = ldp_set_sel_l1_q[port*DC_SETS+:DC_SETS];
 
-      assign tag_valid_l1[port*DC_WAYS+:DC_WAYS]    = valid_q[set*DC_WAYS+:DC_WAYS];
-      assign tag_unique_l1[port*DC_WAYS+:DC_WAYS]   = unique_q[set*DC_WAYS+:DC_WAYS];
-      assign tag_dirty_l1[port*DC_WAYS+:DC_WAYS]    = dirty_q[set*DC_WAYS+:DC_WAYS];
-      assign tag_plru_l1[port*DC_PLRU_W+:DC_PLRU_W] = plru_q[set*DC_PLRU_W+:DC_PLRU_W];
+      assign tag_valid_l1[port*DC_WAYS+:DC_WAYS]    = set_ways(valid_q, set_sel);
+      assign tag_unique_l1[port*DC_WAYS+:DC_WAYS]   = set_ways(unique_q, set_sel);
+      assign tag_dirty_l1[port*DC_WAYS+:DC_WAYS]    = set_ways(dirty_q, set_sel);
+      assign tag_plru_l1[port*DC_PLRU_W+:DC_PLRU_W] = set_plru(plru_q, set_sel);
     end
   endgenerate
 
-  assign tag_valid_s1  = valid_q[stp_set_s1_q*DC_WAYS+:DC_WAYS];
-  assign tag_unique_s1 = unique_q[stp_set_s1_q*DC_WAYS+:DC_WAYS];
-  assign tag_dirty_s1  = dirty_q[stp_set_s1_q*DC_WAYS+:DC_WAYS];
-  assign tag_plru_s1   = plru_q[stp_set_s1_q*DC_PLRU_W+:DC_PLRU_W];
+  assign tag_valid_s1  = set_ways(valid_q, stp_set_sel_s1_q);
+  assign tag_unique_s1 = set_ways(unique_q, stp_set_sel_s1_q);
+  assign tag_dirty_s1  = set_ways(dirty_q, stp_set_sel_s1_q);
+  assign tag_plru_s1   = set_plru(plru_q, stp_set_sel_s1_q);
 
   // ===========================================================================
   // Lock

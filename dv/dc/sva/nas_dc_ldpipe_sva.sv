@@ -333,6 +333,14 @@ module nas_dc_ldpipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldp_lock_set_l2 |-> !ref_met_l2 && !state_write_l2);
 
+  // The pipe checks only the L1 cycle. The S-pipe refuses a probe or eviction
+  // of the line while the locked load is in L1, and a fill writes only an
+  // invalid way or its own line held in S, so nothing writes the hit way in L2.
+  a_locked_hit_no_state_write_l2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ref_valid_l2 && ref_lock_l2 && !ref_lost_l2 && ref_hit_l2 && ref_unique_l2 |->
+                   !state_write_l2);
+
   a_locked_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ref_lock_l1 |-> ldp_locked_l1 && (!(|hit_ways_l1) || ref_lost_l1 || ldp_lockhit_l1));

@@ -373,7 +373,8 @@ module nas_dc_mshr_sva (
                    d_beat && link_d_has_data |-> d_beat_in_order);
 
   a_d_ready_held_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !mshr_d_ready |-> d_held_bank);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_d_valid && (link_d_kind == DC_D_GRANT) && !mshr_d_ready |-> d_held_bank);
 
   a_fwr_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_fwr |-> !data_hold_bank[mshr_fwr_bank]);

@@ -6,6 +6,7 @@ module nas_dc_tag_sva (
     clk,
     rst_n,
     ldp_valid_l0,
+    ldp_set_l0,
     stp_rd_s0,
     stp_set_s0,
     stp_tag_wr_s1,
@@ -13,8 +14,11 @@ module nas_dc_tag_sva (
     stp_tag_way_s1,
     tag_tags_l1,
     tag_valid_l1,
+    tag_unique_l1,
     tag_tags_s1,
     tag_valid_s1,
+    tag_unique_s1,
+    tag_dirty_s1,
     stp_st_we_s1,
     stp_st_set_s1,
     stp_st_way_s1,
@@ -38,6 +42,8 @@ module nas_dc_tag_sva (
     valid_q,
     unique_q,
     dirty_q,
+    ldp_set_sel_l1_q,
+    stp_set_sel_s1_q,
     lock_valid_q,
     lock_set_q,
     lock_way_q,
@@ -55,6 +61,7 @@ module nas_dc_tag_sva (
   input logic clk;
   input logic rst_n;
   input logic [DC_LD_PORTS-1:0] ldp_valid_l0;
+  input logic [DC_LD_PORTS*DC_SET_W-1:0] ldp_set_l0;
   input logic stp_rd_s0;
   input logic [DC_SET_W-1:0] stp_set_s0;
   input logic stp_tag_wr_s1;
@@ -62,8 +69,11 @@ module nas_dc_tag_sva (
   input logic [DC_WAY_W-1:0] stp_tag_way_s1;
   input logic [DC_LD_PORTS*DC_WAYS*DC_TAG_W-1:0] tag_tags_l1;
   input logic [DC_LD_PORTS*DC_WAYS-1:0] tag_valid_l1;
+  input logic [DC_LD_PORTS*DC_WAYS-1:0] tag_unique_l1;
   input logic [DC_WAYS*DC_TAG_W-1:0] tag_tags_s1;
   input logic [DC_WAYS-1:0] tag_valid_s1;
+  input logic [DC_WAYS-1:0] tag_unique_s1;
+  input logic [DC_WAYS-1:0] tag_dirty_s1;
   input logic stp_st_we_s1;
   input logic [DC_SET_W-1:0] stp_st_set_s1;
   input logic [DC_WAY_W-1:0] stp_st_way_s1;
@@ -87,6 +97,8 @@ module nas_dc_tag_sva (
   input logic [LINES-1:0] valid_q;
   input logic [LINES-1:0] unique_q;
   input logic [LINES-1:0] dirty_q;
+  input logic [DC_LD_PORTS*DC_SETS-1:0] ldp_set_sel_l1_q;
+  input logic [DC_SETS-1:0] stp_set_sel_s1_q;
   input logic lock_valid_q;
   input logic [DC_SET_W-1:0] lock_set_q;
   input logic [DC_WAY_W-1:0] lock_way_q;
@@ -104,6 +116,53 @@ module nas_dc_tag_sva (
   assign dirty_index    = {stp_dirty_set_s1, stp_dirty_way_s1};
   assign lock_index     = {lock_set_q, lock_way_q};
   assign lock_set_index = {ldp0_lock_set_set_l2, ldp0_lock_set_way_l2};
+
+  // ===========================================================================
+  // Set reads
+  // ===========================================================================
+  // The unit reads the state through one-hot set registers. The checker keeps
+  // the set numbers and compares the reads with plain indexing.
+  logic [DC_LD_PORTS*DC_SET_W-1:0] ref_set_l1;
+  logic [            DC_SET_W-1:0] ref_set_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_set_l1 <= '0;
+      ref_set_s1 <= '0;
+    end else begin
+      for (int port = 0; port < DC_LD_PORTS; port++) begin
+        if (ldp_valid_l0[port])
+          ref_set_l1[port*DC_SET_W+:DC_SET_W] <= ldp_set_l0[port*DC_SET_W+:DC_SET_W];
+      end
+      if (stp_rd_s0) ref_set_s1 <= stp_set_s0;
+    end
+  end
+
+  a_set_sel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      ldp_set_sel_l1_q[0+:DC_SETS]
+  ) && $onehot(
+      ldp_set_sel_l1_q[DC_SETS+:DC_SETS]
+  ) && $onehot(
+      stp_set_sel_s1_q
+  ));
+
+  generate
+    for (genvar port = 0; port < DC_LD_PORTS; port++) begin : g_read_l1
+      a_read_l1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tag_valid_l1[port*DC_WAYS+:DC_WAYS] ==
+          valid_q[ref_set_l1[port*DC_SET_W+:DC_SET_W]*DC_WAYS+:DC_WAYS] &&
+          tag_unique_l1[port*DC_WAYS+:DC_WAYS] ==
+          unique_q[ref_set_l1[port*DC_SET_W+:DC_SET_W]*DC_WAYS+:DC_WAYS]);
+    end
+  endgenerate
+
+  a_read_s1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_valid_s1 == valid_q[ref_set_s1*DC_WAYS+:DC_WAYS] &&
+      tag_unique_s1 == unique_q[ref_set_s1*DC_WAYS+:DC_WAYS] &&
+      tag_dirty_s1 == dirty_q[ref_set_s1*DC_WAYS+:DC_WAYS]);
 
   // ===========================================================================
   // Line state
