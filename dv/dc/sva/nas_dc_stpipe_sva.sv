@@ -289,8 +289,10 @@ module nas_dc_stpipe_sva (
   // ===========================================================================
   // Drain ready
   // ===========================================================================
+  // Sampled on the falling edge, because a random start state that gives the
+  // units no reset edge is cleared only by the first rising edge in reset
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !l1dr_req_ready);
+  assert property (@(negedge clk) !rst_n |-> !l1dr_req_ready);
 
   a_ready_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n) !dc_run |-> !l1dr_req_ready);
