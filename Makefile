@@ -27,6 +27,21 @@ TIMESCALE     := 1ns/1ps
 RAM_MACRO     := fakeram7_2048x39
 RAM_MODEL     := rtl/sim/$(RAM_MACRO).v
 
+# The L1 data cache runs lint, test and elab with its own lists, by a second
+# make call that overrides the names above. The PDK declares the smaller tag
+# macro with a black-box attribute that the elaboration check refuses, so the
+# check reads the team's model of it instead, as a black box.
+DC_MACROS     := fakeram7_64x256 fakeram7_256x256
+DC_VARS        = DUT_TOP=nas_dc TB_TOP=tb_dc \
+                 RTL_F=rtl/nas_dc.f RTL_SIM_F=rtl/nas_dc_sim.f TB_F=dv/dc/tb_dc.f \
+                 TEST_LIST=dv/dc/tests.txt UNIT_LIST=dv/dc/unit/units.txt \
+                 TEST_DIR=build/test_dc LINT_DIR=build/lint_dc ELAB_DIR=build/elab_dc \
+                 VLT_WAIVERS=rtl/lint_dc.vlt \
+                 "RAM_MACRO=$(DC_MACROS)" \
+                 "RAM_MODEL=$(addprefix rtl/sim/,$(addsuffix .v,$(DC_MACROS)))" \
+                 "RAM_MACRO_V=rtl/sim/fakeram7_64x256.v \
+                  $(PLATFORM_DIR)/verilog/fakeram7_256x256.v"
+
 # ASAP7 platform of the stock OpenROAD flow
 FLOW_HOME     ?= /opt/orfs/flow
 PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
@@ -38,7 +53,7 @@ SYNTH_LIBS    := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
                    OA_RVT_SS_nldm_211120.lib.gz \
                    SEQ_RVT_SS_nldm_220123.lib \
                    SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYNTH_MACRO_LIBS := $(LIB_DIR)/$(RAM_MACRO).lib
+SYNTH_MACRO_LIBS := $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(RAM_MACRO)))
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # -----------------------------------------------------------------------------
@@ -67,7 +82,8 @@ SLANG_WAIVERS := rtl/lint_slang.f
 REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
                  verilator_coverage lcov make g++ perl python3 awk grep sed timeout nproc tar
 
-.PHONY: all lint test unit elab coverage mutants clean check-tools versions test-runs
+.PHONY: all lint test unit elab coverage mutants clean check-tools versions test-runs \
+        lint-block test-block elab-block lint-dc test-dc elab-dc
 
 all: lint test elab
 
@@ -92,12 +108,22 @@ VLT_LINT      := $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS)
 SLANG_LINT    := $(SLANG) --quiet -Werror -f $(SLANG_WAIVERS)
 
 LINT_CMDS := \
-  "verilator-rtl|$(VLT_LINT) --Mdir $(LINT_DIR)/rtl --top-module $(DUT_TOP) -f $(RTL_F) -v $(RAM_MODEL)" \
+  "verilator-rtl|$(VLT_LINT) --Mdir $(LINT_DIR)/rtl --top-module $(DUT_TOP) -f $(RTL_F) $(addprefix -v ,$(RAM_MODEL))" \
   "verilator-tb|$(VLT_LINT) --Mdir $(LINT_DIR)/tb --timing --timescale $(TIMESCALE) --top-module $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F)" \
-  "slang-rtl|$(SLANG_LINT) --top $(DUT_TOP) -f $(RTL_F) -v $(RAM_MODEL)" \
+  "slang-rtl|$(SLANG_LINT) --top $(DUT_TOP) -f $(RTL_F) $(addprefix -v ,$(RAM_MODEL))" \
   "slang-tb|$(SLANG_LINT) --timescale $(TIMESCALE) --top $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F)"
 
 lint: check-tools
+	@status=0; \
+	$(MAKE) lint-block || status=1; \
+	$(MAKE) lint-block $(DC_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+lint-dc: check-tools
+	@$(MAKE) lint-block $(DC_VARS)
+
+lint-block:
 	@rm -rf $(LINT_DIR); mkdir -p $(LINT_DIR)
 	@failed=0; passed=0; \
 	for entry in $(LINT_CMDS); do \
@@ -195,7 +221,17 @@ unit: check-tools
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------
-test: check-tools unit
+test: check-tools
+	@status=0; \
+	$(MAKE) test-block || status=1; \
+	$(MAKE) test-block $(DC_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+test-dc: check-tools
+	@$(MAKE) test-block $(DC_VARS)
+
+test-block: unit
 	@rm -rf $(TEST_DIR)/sim $(TEST_DIR)/sim.check $(VL_DIR)/*.verdict $(VL_DIR)/*.log
 	@mkdir -p $(TEST_DIR)/sim $(VL_DIR)
 	@[ -f $(TEST_LIST) ] || { echo "test: $(TEST_LIST) is missing"; exit 1; }
@@ -310,6 +346,16 @@ coverage: check-tools
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab: check-tools
+	@status=0; \
+	$(MAKE) elab-block || status=1; \
+	$(MAKE) elab-block $(DC_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+elab-dc: check-tools
+	@$(MAKE) elab-block $(DC_VARS)
+
+elab-block:
 	@rm -rf $(ELAB_DIR); mkdir -p $(ELAB_DIR)
 	@echo "$(ELAB_CMD)"
 	@rc=0; $(ELAB_CMD) > $(ELAB_DIR)/elab.log 2>&1 || rc=$$?; echo $$rc > $(ELAB_DIR)/elab.rc
@@ -323,17 +369,34 @@ elab: check-tools
 # The full-size design at the slow corner, with the units kept as modules so
 # that cells, area and path ends are given per unit. Negative slack does not
 # fail the target; a failed run, a missing report or an unparsed figure does.
+# The L1 data cache is synthesized by a second make call with its own lists,
+# constraints, path groups and units, into its own folder.
 SYNTH_DIR     := $(BUILD)/synth
 SYNTH_SDC     := syn/nas_lsu.sdc
 SYNTH_PATHS   := syn/nas_lsu_paths.tcl
 SYNTH_LEFS    := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
                  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-                 $(PLATFORM_DIR)/lef/$(RAM_MACRO).lef
+                 $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(RAM_MACRO)))
 SYNTH_KEEP    := nas_rst_sync nas_alloc nas_pred nas_csr nas_lsm nas_lq \
                  nas_ldpipe nas_sq nas_amo
 
-.PHONY: synth
+DC_SYNTH_KEEP := nas_rst_sync nas_dc_tag nas_dc_data nas_dc_ldpipe nas_dc_stpipe \
+                 nas_dc_mshr nas_dc_probe nas_dc_wb
+DC_SYNTH_VARS  = SYNTH_DIR=$(BUILD)/synth_dc SYNTH_SDC=syn/nas_dc.sdc \
+                 SYNTH_PATHS=syn/nas_dc_paths.tcl "SYNTH_KEEP=$(DC_SYNTH_KEEP)"
+
+.PHONY: synth synth-dc synth-block
 synth: check-tools
+	@status=0; \
+	$(MAKE) synth-block || status=1; \
+	$(MAKE) synth-block $(DC_VARS) $(DC_SYNTH_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+synth-dc: check-tools
+	@$(MAKE) synth-block $(DC_VARS) $(DC_SYNTH_VARS)
+
+synth-block:
 	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
 	@echo '$(call SYNTH_CMD,$(SYNTH_SDC),$(SYNTH_PATHS),$(SYNTH_DIR))'
 	@start=$$(date +%s); rc=0; \
@@ -439,7 +502,23 @@ MUTANT_ENV = MUTANT_DIR=$(MUTANT_DIR) MUTANT_JOBS=$(NPROC) MUTANT_TIMEOUT=$(MUTA
 
 .PHONY: mutants-prove
 
+# The cache's mutants have their own table, waivers and folder, and run
+# against the cache's test lists.
+DC_MUTANT_VARS = MUTANT_TABLE=dv/mutants/dc_mutants.tsv MUTANT_WAIVERS=dv/mutants/dc_waivers.tsv \
+                 MUTANT_DIR=$(BUILD)/mutants_dc
+
+.PHONY: mutants-block mutants-dc
 mutants: check-tools
+	@status=0; \
+	$(MAKE) mutants-block || status=1; \
+	$(MAKE) mutants-block $(DC_VARS) $(DC_MUTANT_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+mutants-dc: check-tools
+	@$(MAKE) mutants-block $(DC_VARS) $(DC_MUTANT_VARS)
+
+mutants-block:
 	@$(MUTANT_ENV) python3 dv/mutants/run.py --waivers $(MUTANT_WAIVERS) --results $(MUTANT_RESULTS) $(MUTANT_TABLE)
 
 # Equivalence of one survivor: make mutants-prove MUTANT=ID compares the

@@ -245,6 +245,9 @@ def apply_operator(operator, code, parts, control, wide_names):
 def unit_of(path):
     name = os.path.basename(path)[: -len(".v")]
     tokens = name.split("_")
+    # the cache's units are nas_dc_<unit>
+    if len(tokens) > 2 and tokens[1] == "dc":
+        return "dc_" + tokens[2]
     return tokens[1] if len(tokens) > 1 else name
 
 
