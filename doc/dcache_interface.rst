@@ -194,7 +194,8 @@ testbench checks them at the ports.
    that an MSHR is upgrading.
 4. A probe of a line held in the writeback buffer is answered after that
    line's Release has gone out on C, and reports held N. C keeps its order,
-   so the home sees the Release first.
+   so the home sees the Release first. A ProbeAck never passes a Release of
+   its own line that was waiting for C before the ProbeAck was ready.
 5. NtoS may be granted S or U. NtoU and StoU are granted U. A Grant carries
    data unless the home's directory lists the cache as holding the line,
    which is the case only for an StoU whose S copy is still held. A Grant
@@ -281,8 +282,8 @@ too.
 - when fewer than two write-queue entries will be free
 - while a probe or an eviction waits for the write queue to hold no row of
   its line, and in the cycle in which it takes the pipe
-- in the two cycles of a fill's tag write (its tag read and its write), and
-  in the cycle in which an upgrade without data takes the pipe
+- in the two cycles of a fill's tag and state write (its tag read and its
+  write), also for an upgrade granted without data
 
 A drain accepted in cycle ``a`` is answered in ``a+2``. The first of the
 following cases that applies gives the answer, which is decided in ``a+1``.
@@ -290,8 +291,9 @@ following cases that applies gives the answer, which is decided in ``a+1``.
 ======  ====================================================  ==============
 Order   Case                                                  Answer
 ======  ====================================================  ==============
-1       Unlocking write (kind 2)                              Ack, clears
-                                                              the lock
+1       Unlocking write (kind 2)                              Ack, writes,
+                                                              clears the
+                                                              lock
 2       The thread is inside a refusal window (Section 5.4)   Retry (WINDOW)
 3       Line in E or M, not chosen as a victim                Ack, the line
                                                               becomes M
@@ -403,14 +405,14 @@ users that asks for it:
 1. A probe or eviction in its second pipe cycle, which holds both banks of
    its set for that cycle, whether or not it reads them.
 2. A Grant beat (D ready is low for a beat whose bank such a read holds).
-3. The write queue's head (read or write of a row).
-4. Loads.
+3. Loads.
+4. The write queue (one read or write of a row a cycle).
 
-No requester waits without bound. A write-queue head that has waited 8
-cycles takes its bank ahead of loads. A load port whose requests were refused
-its bank 4 times in a row keeps the write queue off that bank in its next
-request, because the other thread's drains do not stop while this thread's
-load waits.
+No requester waits without bound. A write-queue request that has waited 8
+cycles takes its bank ahead of loads. A load port that was refused its bank 4
+times in a row keeps the write queue off that bank at its next request,
+because the other thread's drains do not stop while this thread's load
+waits.
 
 The bounds are summarized in the following table.
 
@@ -433,8 +435,11 @@ Grant beat wait on D                             1 cycle for each probe or
 Every hit is answered in ``t+2``. Two loads a cycle to different banks, or to
 one row, hit without replay. One drain a cycle is accepted for stores to
 lines held in E or M, sub-word stores included, when successive stores write
-one row or rows of different banks. Stores that alternate between two rows of
-one bank take two bank cycles each and drain at about half that rate.
+one row or rows of different banks. The write queue keeps a written row as a
+clean copy until the next probe, eviction or fill takes the pipe, so a later
+store to that row needs no read. A stream in which every store writes a row
+that the queue does not hold (more than four rows in rotation) takes a read
+and a write per row and drains at about half that rate.
 
 5.12 Coherence order
 --------------------
