@@ -345,6 +345,19 @@ there is one, else the pseudo-LRU choice. From the allocation until its
 eviction the victim is leaving (cases 6 of Section 5.1 and 4 of Section
 5.3).
 
+The pseudo-LRU state of a set is a tree of seven bits in heap order. Bit 0 is
+the root, node ``n`` has ways of lower number under child ``2n+1`` and ways of
+higher number under child ``2n+2``, and bits 3 to 6 choose within the way
+pairs 0-1, 2-3, 4-5 and 6-7. A bit points to the side of the next victim (0
+lower, 1 upper). A touch points every node on the path of its way away from
+that way. A load that hits with its bank granted touches its way in its
+second cycle, an acked drain and the tag and state write of a fill touch in
+the second pipe cycle, and touches of one set in one cycle apply in the order
+load port 0, load port 1, pipe. A touch made in cycle ``c`` is seen by victim
+choices from cycle ``c+2``. The victim choice walks the tree from the root,
+following each bit unless the side it points to holds no eligible way.
+Reset clears every bit.
+
 5.6 Evictions and fills
 -----------------------
 
