@@ -21,8 +21,6 @@ import time
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "seed", "unit", "class"]
 SKIP = {"build", ".git"}
 MAX_WAIVERS = 2
-TOP_LISTS = ["rtl/nas_lsu_sim.f", "dv/tb.f"]
-DESIGN_TOP = "nas_lsu"
 
 
 # -----------------------------------------------------------------------------
@@ -45,6 +43,8 @@ SIM_CHECK = setting("MUTANT_SIM_CHECK")
 SIM_RUN = setting("MUTANT_SIM_RUN")
 UNIT_CHECK = setting("MUTANT_UNIT_CHECK")
 UNIT_RUN = setting("MUTANT_UNIT_RUN")
+TOP_LISTS = [setting("MUTANT_RTL_SIM_F"), setting("MUTANT_TB_F")]
+DESIGN_TOP = setting("MUTANT_DESIGN_TOP")
 YOSYS = os.environ.get("MUTANT_YOSYS", "yosys")
 BUILD_ERROR = re.compile(setting("MUTANT_BUILD_ERROR_RE"), re.MULTILINE)
 RUN_ERROR = re.compile(setting("MUTANT_RUN_ERROR_RE"), re.MULTILINE)
