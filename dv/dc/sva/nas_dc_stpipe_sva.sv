@@ -43,6 +43,7 @@ module nas_dc_stpipe_sva (
     stp_lread_s1,
     stp_wq_req,
     stp_wq_write,
+    data_wq_gnt,
     stp_wq_busy,
     op_pending,
     wq_count,
@@ -67,6 +68,7 @@ module nas_dc_stpipe_sva (
   // write queue index and entry phases
   localparam int WQ_IDX_W = 2;
   localparam int WQ_PHASE_W = 2;
+  localparam logic [WQ_PHASE_W-1:0] PHASE_READ = 2'd0;
   localparam logic [WQ_PHASE_W-1:0] PHASE_FOLD = 2'd1;
   localparam logic [WQ_PHASE_W-1:0] PHASE_WRITE = 2'd2;
 
@@ -113,6 +115,7 @@ module nas_dc_stpipe_sva (
   input logic stp_lread_s1;
   input logic stp_wq_req;
   input logic stp_wq_write;
+  input logic data_wq_gnt;
   input logic [DC_WQ_ENTRIES-1:0] stp_wq_busy;
   input logic op_pending;
   input logic [DC_WQ_CNT_W-1:0] wq_count;
@@ -290,9 +293,11 @@ module nas_dc_stpipe_sva (
   // Drain ready
   // ===========================================================================
   // Sampled on the falling edge, because a random start state that gives the
-  // units no reset edge is cleared only by the first rising edge in reset
+  // units no reset edge is cleared only by the first rising edge in reset.
+  // A random start can also make a falling clock edge at time zero, before
+  // any rising edge, so that one is skipped.
   a_ready_low_in_reset :
-  assert property (@(negedge clk) !rst_n |-> !l1dr_req_ready);
+  assert property (@(negedge clk) disable iff ($realtime == 0) !rst_n |-> !l1dr_req_ready);
 
   a_ready_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n) !dc_run |-> !l1dr_req_ready);
@@ -310,6 +315,12 @@ module nas_dc_stpipe_sva (
 
   a_ready_low_fill_s1 :
   assert property (@(posedge clk) disable iff (!rst_n) stp_fill_s1 |-> !l1dr_req_ready);
+
+  // Ready rises whenever no rule lowers it and two entries are free.
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_run && $countones(
+      stp_wq_busy
+  ) <= DC_WQ_ENTRIES - 2 && !op_pending && !op_s0 && !stp_fill_s1 |-> l1dr_req_ready);
 
   a_no_accept_in_tag_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill_tag_s0 || stp_tag_wr_s1 |-> !accept);
@@ -430,6 +441,44 @@ module nas_dc_stpipe_sva (
   a_wq_write_request_full :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stp_wq_req && stp_wq_write |-> &wq_mask[int'(wq_req_idx)*DC_ROW_BYTES+:DC_ROW_BYTES]);
+
+  // ---------------------------------------------------------------------------
+  // Read wait
+  // ---------------------------------------------------------------------------
+  // Writes granted in a row while a read of an entry waits for its bank
+  logic read_waits;
+  logic read_granted;
+  logic write_granted;
+  int   writes_passed;
+
+  always_comb begin
+    read_waits = 1'b0;
+    for (int idx = 0; idx < DC_WQ_ENTRIES; idx++) begin
+      if (stp_wq_busy[idx] && wq_phase[idx*WQ_PHASE_W+:WQ_PHASE_W] == PHASE_READ &&
+          !(&wq_mask[idx*DC_ROW_BYTES+:DC_ROW_BYTES])) begin
+        read_waits = 1'b1;
+      end
+    end
+  end
+
+  assign read_granted  = stp_wq_req && !stp_wq_write && data_wq_gnt;
+  assign write_granted = stp_wq_req && stp_wq_write && data_wq_gnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_passed <= 0;
+    end else if (read_granted || !read_waits) begin
+      writes_passed <= 0;
+    end else if (write_granted) begin
+      writes_passed <= writes_passed + 1;
+    end
+  end
+
+  a_wq_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) read_waits && writes_passed >= 3 |-> !write_granted);
+
+  c_wq_read_passed :
+  cover property (@(posedge clk) disable iff (!rst_n) read_waits && writes_passed == 3);
 
   a_wq_fold_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,8 +32,10 @@ module nas_dc_tag_sva (
     stp_dirty_way_s1,
     ldp_touch_l1,
     ldp_touch_set_l1,
+    ldp_touch_way_l1,
     stp_touch_s1,
     stp_touch_set_s1,
+    stp_touch_way_s1,
     ldp0_lock_set_l2,
     ldp0_lock_set_set_l2,
     ldp0_lock_set_way_l2,
@@ -47,7 +49,8 @@ module nas_dc_tag_sva (
     lock_valid_q,
     lock_set_q,
     lock_way_q,
-    lock_line_q
+    lock_line_q,
+    plru_q
 );
 
   `include "nas_dc_params.vh"
@@ -87,8 +90,10 @@ module nas_dc_tag_sva (
   input logic [DC_WAY_W-1:0] stp_dirty_way_s1;
   input logic [DC_LD_PORTS-1:0] ldp_touch_l1;
   input logic [DC_LD_PORTS*DC_SET_W-1:0] ldp_touch_set_l1;
+  input logic [DC_LD_PORTS*DC_WAY_W-1:0] ldp_touch_way_l1;
   input logic stp_touch_s1;
   input logic [DC_SET_W-1:0] stp_touch_set_s1;
+  input logic [DC_WAY_W-1:0] stp_touch_way_s1;
   input logic ldp0_lock_set_l2;
   input logic [DC_SET_W-1:0] ldp0_lock_set_set_l2;
   input logic [DC_WAY_W-1:0] ldp0_lock_set_way_l2;
@@ -103,6 +108,7 @@ module nas_dc_tag_sva (
   input logic [DC_SET_W-1:0] lock_set_q;
   input logic [DC_WAY_W-1:0] lock_way_q;
   input logic [DC_LINE_W-1:0] lock_line_q;
+  input logic [DC_SETS*DC_PLRU_W-1:0] plru_q;
 
   // ===========================================================================
   // Line indexes
@@ -290,6 +296,51 @@ module nas_dc_tag_sva (
       lock_valid_q && stp_st_we_s1 |-> st_index != lock_index);
 
   // ===========================================================================
+  // Pseudo-LRU tree
+  // ===========================================================================
+  // The checker walks the tree of each set from the root. Every node on the
+  // path of the touched way turns to the other side.
+  function automatic logic [DC_PLRU_W-1:0] tree_touch(logic [DC_PLRU_W-1:0] bits,
+                                                      logic [DC_WAY_W-1:0] touch_way);
+    int node;
+    node = 0;
+    for (int level = DC_WAY_W - 1; level >= 0; level--) begin
+      bits[node] = !touch_way[level];
+      node       = 2 * node + 1 + int'(touch_way[level]);
+    end
+    return bits;
+  endfunction
+
+  logic [DC_SETS*DC_PLRU_W-1:0] tree_q;
+
+  // touches of a cycle apply in port order, then the pipe's
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_q <= '0;
+    end else begin
+      logic [DC_SETS*DC_PLRU_W-1:0] tree;
+      logic [DC_SET_W-1:0] set;
+      tree = tree_q;
+      for (int ld_port = 0; ld_port < DC_LD_PORTS; ld_port++) begin
+        if (ldp_touch_l1[ld_port]) begin
+          set = ldp_touch_set_l1[ld_port*DC_SET_W+:DC_SET_W];
+          tree[set*DC_PLRU_W+:DC_PLRU_W] =
+              tree_touch(tree[set*DC_PLRU_W+:DC_PLRU_W], ldp_touch_way_l1[ld_port*DC_WAY_W+:DC_WAY_W]);
+        end
+      end
+      if (stp_touch_s1) begin
+        tree[stp_touch_set_s1*DC_PLRU_W+:DC_PLRU_W] =
+            tree_touch(tree[stp_touch_set_s1*DC_PLRU_W+:DC_PLRU_W], stp_touch_way_s1);
+      end
+      tree_q <= tree;
+    end
+  end
+
+  // A touch of cycle c is in the tree that victim choices read from c+2.
+  a_plru_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) plru_q == $past(tree_q));
+
+  // ===========================================================================
   // Coverage
   // ===========================================================================
   c_inv :
@@ -317,6 +368,9 @@ module nas_dc_tag_sva (
       &ldp_touch_l1 && stp_touch_s1 &&
       ldp_touch_set_l1[0+:DC_SET_W] == ldp_touch_set_l1[DC_SET_W+:DC_SET_W] &&
       ldp_touch_set_l1[0+:DC_SET_W] == stp_touch_set_s1);
+
+  c_touch_upper :
+  cover property (@(posedge clk) disable iff (!rst_n) stp_touch_s1 && stp_touch_way_s1[DC_WAY_W-1]);
 
 endmodule
 

@@ -5,3 +5,4 @@ dv/dc/sva/nas_dc_stpipe_sva.sv
 dv/dc/sva/nas_dc_mshr_sva.sv
 dv/dc/sva/nas_dc_probe_sva.sv
 dv/dc/sva/nas_dc_wb_sva.sv
+dv/dc/sva/nas_dc_cov.sv
