@@ -96,6 +96,10 @@ class nas_dc_directed extends nas_dc_env;
   real                 rate;
   longint              pack_at         [     line_t];
   longint              probe_at        [     line_t];
+  int                  no_victim_seen;
+  longint              inv_at;
+  string               lock_hit_offsets;
+  string               lock_hit_missed;
 
   // C6 progress bound
   localparam longint C6_CYCLES_MAX = 200;
@@ -109,9 +113,11 @@ class nas_dc_directed extends nas_dc_env;
   // Start
   // =========================================================================
   function bit directed(string name);
+    if (name inside {"drain_no_victim", "lock_state_write"}) return 1'b1;
     return name inside {"c1_probe_lock", "c2_victim_store", "c3_tag_merge", "c4_bank_rows",
                         "c5_window", "c6_amo_pingpong", "mshr_full", "wb_full", "set_reserved",
-                        "lock_probes", "reset_first_access"};
+                        "lock_probes", "reset_first_access", "bank_starve", "wq_read_wait",
+                        "plru_victim"};
   endfunction
 
   // The same start as the environment's, with quiet knobs, and the base
@@ -182,6 +188,11 @@ class nas_dc_directed extends nas_dc_env;
       "set_reserved":       set_reserved();
       "lock_probes":        lock_probes();
       "reset_first_access": reset_first_access();
+      "drain_no_victim":    drain_no_victim();
+      "lock_state_write":   lock_state_write();
+      "bank_starve":        bank_starve();
+      "wq_read_wait":       wq_read_wait();
+      "plru_victim":        plru_victim();
       default:              ;
     endcase
     if (step >= 900) sweep();
@@ -1226,19 +1237,19 @@ class nas_dc_directed extends nas_dc_env;
       end
       3:
       if (calm()) begin
-        bit [63:0] start = init_word({ln_x, 6'h00});
+        bit [63:0] first = init_word({ln_x, 6'h00});
         bit [63:0] got = home_word({ln_x, 6'h00});
         $display("FIGURE c6_cache_amos %0d", iters);
         $display("FIGURE c6_peer_amos %0d", peer_amos);
         $display("FIGURE c6_amo_cycles_max %0d (bound %0d)", amo_cycles_max, C6_CYCLES_MAX);
         $display("FIGURE c6_amo_misses_max %0d (bound %0d)", amo_misses_max, C6_MISSES_MAX);
-        if (got !== start + 64'(iters) + 64'(peer_amos))
+        if (got !== first + 64'(iters) + 64'(peer_amos))
           fail($sformatf(
                "counter %h after %0d cache and %0d peer increments from %h",
                got,
                iters,
                peer_amos,
-               start
+               first
                ));
         $display("FIGURE c6_cache_amos_after_a_miss %0d", seen_of("AMO took the line back"));
         if (peer_amos < iters / 4 || seen_of("AMO took the line back") < iters / 4)
@@ -1466,6 +1477,213 @@ class nas_dc_directed extends nas_dc_env;
   endfunction
 
   // =========================================================================
+  // NO_VICTIM for a drain
+  // =========================================================================
+  // The lock cannot close the eighth way for a drain, since no drain is sent
+  // from the locked hit to the unlock. The way of a locked load in flight
+  // closes it instead: seven ways are reserved by MSHRs, and the store is
+  // accepted one cycle before or after the locked load's request.
+  function void drain_no_victim();
+    case (step)
+      0: begin
+        iters = 2;
+        ln_set.delete();
+        ln_set.push_back(fresh_line(36 + iter));
+        void'(store(0, {ln_set[0], 6'h08}, "setup store"));
+        go(1, "line held in M", 600);
+      end
+      1:
+      if (calm()) begin
+        hold_new = 1'b1;
+        ld_list.delete();
+        for (int i = 0; i < 7; i++) begin
+          ln_set.push_back(fresh_line(36 + iter));
+          ld_list.push_back(load(1, {ln_set[$], 6'h00}, "reserving miss"));
+        end
+        go(2, "seven ways reserved by MSHRs", 400);
+      end
+      2:
+      if (held_count() == 7 && answered_all(ld_list)) begin
+        offset      = iter == 0 ? -1 : 1;
+        at_r        = cycle + 10;
+        hold_unlock = 1'b1;
+        ld_a        = amo(0, {ln_set[0], 6'h00}, at_r, "locked load of the eighth way");
+        ln_set.push_back(fresh_line(36 + iter));
+        st_a = store(1, {ln_set[$], 3'(draw(0, 7)), 3'b000}, "store with no victim", at_r + offset);
+        go(3, "store answered", 100);
+      end
+      3: begin
+        // The driver sends no drain while a locked load is in flight, so
+        // the store after the request is let through by hand.
+        if (offset > 0 && cycle == at_r && core.amo_state[0] == A_ISSUED) core.amo_state[0] = A_LOAD;
+        if (offset > 0 && cycle == at_r + 1 && core.amo_state[0] == A_LOAD && ld_a.ld.state == L_FLIGHT)
+          core.amo_state[0] = A_ISSUED;
+        if (ld_a.status.size() != 0 && st_a.status.size() != 0) begin
+          note($sformatf(
+               "trial %0d store at r%s%0d: %s; locked load: %s",
+               iter,
+               offset < 0 ? "" : "+",
+               offset,
+               store_answers(
+                   st_a
+               ),
+               load_answers(
+                   ld_a
+               )
+               ));
+          if (ld_a.first_req != at_r)
+            fail($sformatf("locked load requested in cycle %0d, planned %0d", ld_a.first_req, at_r));
+          if (st_a.first_acc != at_r + offset)
+            fail($sformatf("store accepted in cycle %0d, planned %0d", st_a.first_acc, at_r + offset));
+          if (offset > 0) expect_store(st_a, DR_RETRY, DC_CAUSE_NO_VICTIM);
+          no_victim_seen += store_causes(st_a, DC_CAUSE_NO_VICTIM);
+          go(4, "set held", 100);
+        end
+      end
+      4:
+      if (cycle >= step_at + 30) begin
+        free_unlocks();
+        free_grants();
+        go(5, "every miss filled", 1500);
+      end
+      5:
+      if (calm()) begin
+        read_back(ln_set);
+        go(6, "lines read back", 1500);
+      end
+      6:
+      if (calm()) begin
+        read_back_done();
+        if (!st_a.acked) fail("the store with no victim was never acked");
+        iter++;
+        if (iter < iters) go(0, "next trial");
+        else begin
+          $display("FIGURE drain_no_victim_retries %0d", no_victim_seen);
+          if (no_victim_seen == 0) fail("no drain was retried NO_VICTIM");
+          go(900, "sweep");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // =========================================================================
+  // LOCK_HIT: a probe's state write in the locked load's second cycle
+  // =========================================================================
+  function void lock_state_write();
+    addr_t word0 = {ln_x, 6'h00};
+    if (vif.l1inv_valid === 1'b1 && vif.l1inv_line == ln_x && inv_at < 0) inv_at = cycle;
+    case (step)
+      0: begin
+        iters = 12;
+        ln_x  = fresh_line(12);
+        void'(store(0, {ln_x, 6'h08}, "setup store"));
+        go(1, "line held in M", 600);
+      end
+      1: if (calm()) go(2, "probe hold after the fill over", 100);
+      2:
+      if (cycle >= step_at + 45) begin
+        offset  = -1 - longint'(iter) % 6;
+        flag    = iter < 6;
+        at_r    = cycle + 20;
+        ld_a    = amo(iter % 2, word0, at_r, $sformatf("AMO %0d", iter));
+        pinned  = 1'b0;
+        at_b    = -1;
+        inv_at  = -1;
+        peer(1, ln_x, flag ? PERM_U : PERM_S);
+        go(3, $sformatf("AMO, probe %s at r%0d", flag ? "toN" : "toS", offset), 1500);
+      end
+      3: begin
+        if (!pinned)
+          foreach (home.bq[i])
+          if (home.bq[i].line == ln_x) begin
+            home.bq[i].ready_at = at_r + offset;
+            pinned = 1'b1;
+          end
+        if (vif.link_b_valid === 1'b1 && vif.link_b_ready === 1'b1 && vif.link_b_line == ln_x &&
+            at_b < 0)
+          at_b = cycle;
+        if (calm()) begin
+          lock_state_report();
+          peer(1, ln_x, PERM_S);
+          go(4, "peer read", 600);
+        end
+      end
+      4:
+      if (calm()) begin
+        bit [63:0] got = peer_word(word0, 1);
+        if (got !== exp_word(word0))
+          fail($sformatf("peer read %h of the AMO word after AMO %0d, expected %h", got, iter,
+                         exp_word(word0)));
+        iter++;
+        if (iter < iters) begin
+          void'(store(0, {ln_x, 3'(draw(1, 7)), 3'b000}, "store to take the line back"));
+          go(1, "line held in M again", 600);
+        end else begin
+          $display("FIGURE lock_state_write_lock_hit_offsets%s",
+                   lock_hit_offsets == "" ? " none" : lock_hit_offsets);
+          if (lock_hit_missed != "")
+            fail({"state write in the locked load's second or third cycle without LOCK_HIT:",
+                  lock_hit_missed});
+          if (seen_of("LOCK_HIT") == 0) fail("no locked load was replayed LOCK_HIT");
+          go(900, "sweep");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A probe toN shows its state write on the invalidation port. One in the
+  // second or third cycle of the locked load must give LOCK_HIT.
+  function void lock_state_report();
+    string what;
+    bit    met = flag && inv_at >= at_r + 1 && inv_at <= at_r + 2;
+    bit    lock_hit = ld_a.status.size() != 0 && ld_a.status[0] == ST_REPLAY &&
+        ld_a.cause[0] == int'(DC_CAUSE_LOCK_HIT);
+    what = $sformatf(
+        "AMO %0d probe %s planned r%0d: probe taken %s, invalidation %s, locked hit request %s, answers %s",
+        iter,
+        flag ? "toN" : "toS",
+        offset,
+        rel(
+            at_b, at_r
+        ),
+        rel(
+            inv_at, at_r
+        ),
+        rel(
+            ld_a.hit_req, at_r
+        ),
+        load_answers(
+            ld_a
+        )
+    );
+    note(what);
+    if (ld_a.first_req != at_r)
+      fail($sformatf("locked load requested in cycle %0d, planned %0d", ld_a.first_req, at_r));
+    if (at_b != at_r + offset)
+      fail($sformatf("probe taken in cycle %0d, planned %0d", at_b, at_r + offset));
+    if (!ld_a.hit_seen || ld_a.unlock == null || !ld_a.unlock.acked)
+      fail({"AMO did not complete: ", what});
+    if (lock_hit) begin
+      count("LOCK_HIT");
+      lock_hit_offsets = $sformatf("%s %s r%0d", lock_hit_offsets, flag ? "toN" : "toS", offset);
+    end else if (met) begin
+      lock_hit_missed = $sformatf(
+          "%s AMO %0d (invalidation %s, first answer %s)",
+          lock_hit_missed,
+          iter,
+          rel(
+              inv_at, at_r
+          ),
+          load_answers(
+              ld_a
+          )
+      );
+    end
+  endfunction
+
+  // =========================================================================
   // Probes while the lock is held
   // =========================================================================
   function void watch_probeacks();
@@ -1672,4 +1890,310 @@ class nas_dc_directed extends nas_dc_env;
       default: ;
     endcase
   endfunction
+  // =========================================================================
+  // Bank refusal bound and the write queue's read wait
+  // =========================================================================
+  nas_dc_dload starve_load;
+  longint      starve_plan;
+  int          starve_answers;
+  int          starve_streak;
+  int          starve_streak_max;
+  int          starve_rounds;
+
+  // Keeps a port asking every cycle with loads of one word
+  function void keep_loading(int port, addr_t addr);
+    int ready = 0;
+    foreach (core.pend[port][i])
+    ready += (core.pend[port][i].state == L_READY && core.pend[port][i].ready_at <= cycle + 1);
+    for (int i = ready; i < 4; i++) void'(core.push_load(port, addr));
+  endfunction
+
+  function int stores_open();
+    int n = 0;
+    foreach (stores[i]) n += (stores[i].seq >= 0 && !stores[i].acked);
+    return n;
+  endfunction
+
+  // =========================================================================
+  // Bank starvation: a load port against an urgent write-queue head
+  // =========================================================================
+  // Port 1 reads one row of bank 0 every cycle and both threads store to six
+  // other rows of that bank, so the head gets the bank only when it is urgent,
+  // and port 1 replays BANK in exactly those cycles. Port 0 asks for a third
+  // row of the bank only in the next such cycle. After four refusals in a row
+  // the write queue keeps off, and only the turn of port 1 can refuse it once
+  // more.
+  function void bank_starve();
+    case (step)
+      0: begin
+        ln_set.delete();
+        for (int i = 0; i < 8; i++) ln_set.push_back(fresh_line(2 * i + 2));
+        foreach (ln_set[i]) void'(store(i % 2, {ln_set[i], 6'h00}, "setup store"));
+        go(1, "lines held in M", 2000);
+      end
+      1:
+      if (calm()) begin
+        starve_load       = load(0, {ln_set[0], 6'h10}, "port 0 load", 1'b1, NEVER);
+        starve_plan       = NEVER;
+        starve_answers    = 0;
+        starve_streak     = 0;
+        starve_streak_max = 0;
+        starve_rounds     = 0;
+        go(2, "port 0 refused four times in a row", 8000);
+      end
+      2: begin
+        keep_loading(1, {ln_set[1], 6'h08});
+        if (stores_open() < 8)
+          for (int i = 0; i < 8; i++)
+          void'(store(i % 2, {ln_set[2+draw(0, 5)], 3'(draw(0, 3)), 3'b000}, "store to bank 0"));
+        if (vif.l1ld_resp_valid[1] === 1'b1 && int'(vif.l1ld_resp_status[3:2]) == ST_REPLAY &&
+            int'(vif.obs_ld_cause[7:4]) == int'(DC_CAUSE_BANK))
+          starve_plan = cycle + 7;
+        if (starve_load.status.size() > starve_answers) begin
+          starve_answers = starve_load.status.size();
+          if (starve_load.status[$] == ST_HIT) begin
+            if (starve_streak >= DC_LD_BANK_MAX) starve_rounds++;
+            if (starve_rounds < 4) begin
+              starve_load    = load(0, {ln_set[0], 6'h10}, "port 0 load", 1'b1, NEVER);
+              starve_answers = 0;
+            end
+            starve_streak = 0;
+          end else if (starve_load.cause[$] == int'(DC_CAUSE_BANK)) begin
+            starve_streak++;
+            if (starve_streak > starve_streak_max) starve_streak_max = starve_streak;
+            if (starve_streak > DC_LD_BANK_MAX + 1)
+              fail($sformatf(
+                   "port 0 refused its bank %0d times in a row, expected at most %0d",
+                   starve_streak,
+                   DC_LD_BANK_MAX + 1
+                   ));
+          end
+        end
+        if (!starve_load.ld.done && starve_load.ld.state == L_READY)
+          starve_load.ld.ready_at = starve_plan > cycle ? starve_plan : NEVER;
+        if (starve_rounds >= 4) go(3, "traffic drained", 3000);
+      end
+      3:
+      if (calm()) begin
+        $display("FIGURE bank_starve_rounds %0d (refusals in a row at most %0d)", starve_rounds,
+                 starve_streak_max);
+        read_back(ln_set);
+        go(4, "lines read back", 1000);
+      end
+      4:
+      if (calm()) begin
+        read_back_done();
+        go(900, "sweep");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // =========================================================================
+  // Write-queue read passed by writes
+  // =========================================================================
+  // Three rows of bank 0 stay in the queue as clean copies, so a store to
+  // one of them needs a write only. Port 0 reads bank 2 every cycle, so the
+  // read of a fourth row, in bank 2, waits while stores to the three rows
+  // keep one write ready each cycle. The queue's checker bounds the writes
+  // that pass the read.
+  function void wq_read_wait();
+    case (step)
+      0: begin
+        ln_set.delete();
+        ln_set.push_back(fresh_line(2));
+        ln_set.push_back(fresh_line(4));
+        ln_set.push_back(fresh_line(6));
+        ln_set.push_back(fresh_line(3));
+        ln_set.push_back(fresh_line(5));
+        foreach (ln_set[i]) void'(store(0, {ln_set[i], 6'h20}, "setup store"));
+        go(1, "lines held in M", 2000);
+      end
+      1:
+      if (calm()) begin
+        for (int i = 0; i < 3; i++) void'(store(0, {ln_set[i], 6'h08}, "store to a row"));
+        go(2, "clean copies of three rows", 1000);
+      end
+      2:
+      if (calm()) begin
+        iter = 0;
+        go(3, "loads on bank 2", 100);
+      end
+      3: begin
+        keep_loading(0, {ln_set[4], 6'h10});
+        if (cycle >= step_at + 4) begin
+          void'(store(1, {ln_set[0], 6'h10}, "store to a clean row"));
+          void'(store(1, {ln_set[3], 6'h00}, "store that needs a read"));
+          for (int i = 1; i < 31; i++)
+          void'(store(1, {ln_set[i%3], 3'(draw(0, 3)), 3'b000}, "store to a clean row"));
+          go(4, "stores to the clean rows", 2000);
+        end
+      end
+      4: begin
+        keep_loading(0, {ln_set[4], 6'h10});
+        if (stores_open() == 0) begin
+          iter++;
+          if (iter < 4) go(3, "loads on bank 2", 100);
+          else go(5, "loads drained", 1000);
+        end
+      end
+      5:
+      if (calm()) begin
+        read_back(ln_set);
+        go(6, "lines read back", 1000);
+      end
+      6:
+      if (calm()) begin
+        read_back_done();
+        go(900, "sweep");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // =========================================================================
+  // Pseudo-LRU victim
+  // =========================================================================
+  // One set is filled way by way, so the lowest invalid way gives each line
+  // its way. Then load hits touch the ways in a drawn order, and a miss must
+  // evict the line that the checker's own tree names.
+  line_t       plru_line       [DC_WAYS];
+  bit    [6:0] plru_tree;
+  int          plru_order      [      $];
+  int          plru_victim_way;
+  line_t       plru_lost       [      $];
+  line_t       plru_released   [      $];
+  int          plru_rounds;
+  int          plru_upper;
+
+  function void plru_touch(int way);
+    int node = 0;
+    for (int level = 2; level >= 0; level--) begin
+      bit side = way[level];
+      plru_tree[node] = !side;
+      node = 2 * node + 1 + int'(side);
+    end
+  endfunction
+
+  function int plru_pick();
+    int node = 0;
+    int way = 0;
+    for (int level = 0; level < 3; level++) begin
+      bit side = plru_tree[node];
+      way  = 2 * way + int'(side);
+      node = 2 * node + 1 + int'(side);
+    end
+    return way;
+  endfunction
+
+  function void plru_watch();
+    if (vif.l1inv_valid === 1'b1) plru_lost.push_back(vif.l1inv_line);
+    if (vif.link_c_valid === 1'b1 && vif.link_c_ready === 1'b1 && vif.link_c_kind == DC_C_RELEASE &&
+        vif.link_c_beat == 1'b0)
+      plru_released.push_back(vif.link_c_line);
+  endfunction
+
+  function void plru_victim();
+    int    set = 13;
+    int    way;
+    addr_t addr;
+    plru_watch();
+    case (step)
+      0: begin
+        plru_tree   = '0;
+        plru_rounds = 0;
+        plru_upper  = 0;
+        iter        = 0;
+        go(1, "set filled way by way", 100);
+      end
+      1:
+      if (calm()) begin
+        if (iter < DC_WAYS) begin
+          plru_line[iter] = fresh_line(set);
+          ld_a = load(iter % 2, {plru_line[iter], 6'h00}, $sformatf("fill of way %0d", iter));
+          go(2, $sformatf("fill of way %0d", iter), 600);
+        end else begin
+          go(3, "touch order", 100);
+        end
+      end
+      2:
+      if (ld_a.hit_seen && calm()) begin
+        if (plru_lost.size() != 0) fail("a line was lost while the set still had an invalid way");
+        plru_touch(iter);
+        iter++;
+        go(1, "set filled way by way", 100);
+      end
+      3: begin
+        int touches = draw(1, DC_WAYS);
+        int pool[$];
+        for (int w = 0; w < DC_WAYS; w++) pool.push_back(w);
+        plru_order.delete();
+        for (int i = 0; i < touches; i++) begin
+          int k = draw(0, pool.size() - 1);
+          plru_order.push_back(pool[k]);
+          pool.delete(k);
+        end
+        iter = 0;
+        go(4, "load hits in the drawn order", 100);
+      end
+      4:
+      if (calm()) begin
+        if (iter < plru_order.size()) begin
+          way  = plru_order[iter];
+          addr = {plru_line[way], 3'(draw(0, 7)), 3'b000};
+          ld_a = load(draw(0, 1), addr, $sformatf("touch of way %0d", way));
+          go(5, "touch", 600);
+        end else begin
+          plru_victim_way = plru_pick();
+          plru_lost.delete();
+          plru_released.delete();
+          ld_b = load(draw(0, 1), {fresh_line(set), 6'h00}, "miss in the full set");
+          go(6, "eviction of the tree's victim", 1000);
+        end
+      end
+      5:
+      if (ld_a.hit_seen && calm()) begin
+        if (ld_a.status.size() != 1 || ld_a.status[0] != ST_HIT)
+          fail($sformatf("%s: answered %s, expected one hit", ld_a.name, load_answers(ld_a)));
+        plru_touch(plru_order[iter]);
+        iter++;
+        go(4, "load hits in the drawn order", 100);
+      end
+      6:
+      if (ld_b.hit_seen && calm()) begin
+        line_t want = plru_line[plru_victim_way];
+        if (plru_lost.size() != 1 || plru_lost[0] != want)
+          fail($sformatf(
+               "round %0d: invalidated %p, expected line %h of way %0d (tree %b)",
+               plru_rounds,
+               plru_lost,
+               want,
+               plru_victim_way,
+               plru_tree
+               ));
+        else if (plru_released.size() != 1 || plru_released[0] != want)
+          fail($sformatf(
+               "round %0d: released %p, expected line %h of way %0d",
+               plru_rounds,
+               plru_released,
+               want,
+               plru_victim_way
+               ));
+        plru_line[plru_victim_way] = line_of(ld_b.ld.addr);
+        plru_touch(plru_victim_way);
+        plru_upper += plru_victim_way >= DC_WAYS / 2;
+        plru_rounds++;
+        if (plru_rounds < 24) begin
+          go(3, "touch order", 100);
+        end else begin
+          $display("FIGURE plru_victim_rounds %0d (victims in ways 4 to 7: %0d)", plru_rounds,
+                   plru_upper);
+          if (plru_upper == 0) fail("no victim in ways 4 to 7");
+          go(900, "sweep");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
 endclass

@@ -10,5 +10,6 @@ package nas_dc_tb_pkg;
   `include "nas_dc_tb_core.svh"
   `include "nas_dc_tb_env.svh"
   `include "nas_dc_tb_directed.svh"
+  `include "nas_dc_tb_model_cases.svh"
 
 endpackage

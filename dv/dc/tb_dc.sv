@@ -8,7 +8,7 @@ module tb_dc;
 
   logic clk;
   nas_dc_if bus ();
-  nas_dc_directed env;
+  nas_dc_model_cases env;
 
   // ===========================================================================
   // Clock
