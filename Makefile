@@ -311,8 +311,20 @@ LCOV          := lcov --rc branch_coverage=1 --quiet
 COV_BUILD     := $(subst --Mdir $(VL_DIR)/obj -o tb_sim,--Mdir $(COV_DIR)/obj -o tb_cov,$(VL_BUILD)) \
                  --coverage-line --coverage-user
 
-.PHONY: coverage
+DC_COV_VARS    = COV_DIR=$(BUILD)/coverage_dc COV_PLAN=dv/dc/README.rst
+
+.PHONY: coverage coverage-block coverage-dc
 coverage: check-tools
+	@status=0; \
+	$(MAKE) coverage-block || status=1; \
+	$(MAKE) coverage-block $(DC_VARS) $(DC_COV_VARS) || status=1; \
+	exit $$status
+
+# the cache alone
+coverage-dc: check-tools
+	@$(MAKE) coverage-block $(DC_VARS) $(DC_COV_VARS)
+
+coverage-block:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/runs
 	@echo '$(COV_BUILD)'
 	@if ! $(COV_BUILD) > $(COV_DIR)/build.log 2>&1; then \
