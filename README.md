@@ -1,7 +1,8 @@
 # Nasturtium-LSU
 
 Nasturtium-LSU is the load-store unit of a two-thread RV64 core under the
-RISC-V weak memory model. It holds a 64-entry load queue and a 48-entry store
+RISC-V weak memory model, with its companion non-blocking coherent L1 data
+cache (see [L1 data cache](#l1-data-cache)). It holds a 64-entry load queue and a 48-entry store
 queue shared by both threads, issues loads to two load pipes, resolves store
 addresses in one store-address pipe, and drains committed stores to the L1
 data cache in program order per thread. Store-to-load forwarding is steered by
@@ -31,10 +32,10 @@ Verilog-2005 for ASAP7 at 400 MHz.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Units, include files (`rtl/include`), file lists `nas_lsu.f` (synthesis) and `nas_lsu_sim.f` (adds the RAM model), lint waivers |
-| `dv/` | Top-level testbench, bound checkers (`dv/sva`), unit smoke tests (`dv/unit`), reference programs (`dv/tests/cases`), mutants (`dv/mutants`) |
-| `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `design_review.rst`, `protocol_models.rst` |
-| `model/` | Murphi models of the L1 messages and the ordering pipe |
+| `rtl/` | Units, include files (`rtl/include`), file lists `nas_lsu.f` (synthesis) and `nas_lsu_sim.f` (adds the RAM model), lint waivers; the cache's units `nas_dc*.v` with `nas_dc.f`, `nas_dc_sim.f` and `lint_dc.vlt` |
+| `dv/` | Top-level testbench, bound checkers (`dv/sva`), unit smoke tests (`dv/unit`), reference programs (`dv/tests/cases`), mutants (`dv/mutants`); the cache's testbench, checkers and unit tests in `dv/dc` |
+| `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `design_review.rst`, `protocol_models.rst`; for the cache `dcache_interface.rst`, `dcache_microarchitecture.rst`, `dcache_protocol_models.rst` |
+| `model/` | Murphi models of the L1 messages and the ordering pipe, and of the cache's link messages and pipeline |
 | `syn/` | Timing constraints, path groups, layout settings (`config.mk`), power grid, layout hooks and the layout summary script |
 | `include/` | C register header `nas_lsu_regs.h` |
 | `tools/` | Everything specific to the team's simulator, synthesis, router and equivalence checker, with versions (`tools/README.rst`) |
@@ -112,6 +113,72 @@ cells) and the load queue (96,977 cells).
 The known issues of the release, each with its reason, are listed under
 [Known issues](#known-issues).
 
+## L1 data cache
+
+The L1 data cache (`nas_dc`) sits behind the LSU's L1 ports, unchanged, and is
+a coherent client of a home agent on a five-channel link. It is 32 KiB,
+8-way, with 64-byte lines and MESI states, eight MSHRs, a two-entry writeback
+buffer and a four-entry write queue. Its ports and behaviour are specified in
+`doc/dcache_interface.rst`, its units in `doc/dcache_microarchitecture.rst`.
+
+```
+ L1 load x2 ──►┌─────────────────┐ copies 0,1 ┌────────────┐
+ (lock on 0) ◄─│ nas_dc_ldpipe x2│◄──────────►│ nas_dc_tag │ 3 tag copies, state,
+               └────────┬────────┘            │            │ PLRU, lock, state port
+ drain ───────►┌────────┴────────┐ copy 2     │            │──► invalidation
+            ◄──│ nas_dc_stpipe   │◄──────────►└────────────┘
+               │ S0-S2, write q. │ state port
+               └──┬──────────▲───┘
+     bank reqs    │   probes │ evictions, fills
+               ┌──▼──────────┴───┐    ┌──────────────┐ A Acquire ──►
+               │ nas_dc_data     │◄───│ nas_dc_mshr  │ D Grant ◄────
+               │ 4 banks 256x256 │    │ 8 MSHRs      │ E GrantAck ──►
+               └─────────────────┘    └──────────────┘
+ fill ◄── MSHR                        ┌──────────────┐ B Probe ◄────
+                                      │ nas_dc_probe │ C ProbeAck,
+                                      │ nas_dc_wb    │   Release ──►
+                                      └──────────────┘ D ReleaseAck ◄──
+```
+
+Its features, each run at the cache's top by `make test`:
+
+- Two load ports answered exactly two cycles after each request (hit with
+  the word, miss with an MSHR id, or replay), sharing one read for two loads
+  of one row, and the AMO's locked load on port 0.
+- The drain port with ready from a flop, responses two cycles after
+  acceptance, stores and SCs acked only in E or M, unlocking writes always
+  acked, and per-thread refusal windows.
+- A four-entry write queue that merges stores to one bank row and performs
+  the read-modify-write of the data macros, which have no write mask.
+- Eight MSHRs with one allocation a cycle, merges of loads and drains into
+  the line's MSHR, pseudo-LRU victim choice with its exclusions and the
+  leaving mark of a chosen victim, evictions in order with the drains, and
+  Acquire NtoS, NtoU and StoU.
+- Grant beats written straight into the banks, tag writes by read-merge into
+  all three tag copies, the fill port, GrantAck, and upgrades granted with or
+  without data.
+- A probe queue with the lock, writeback-buffer and post-fill hold waits,
+  ProbeAck with data from a dirty line, and the invalidation port.
+- A two-entry writeback buffer with Release (data only when dirty),
+  ReleaseAck, and the C-channel arbiter.
+- Bounded waits at the banks for the write queue and for each load port.
+
+The following figures were measured by the make target named in each row.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Hit latency, request to response | 2 cycles (t+2) | 2 in every test, both simulators | `make test` (every cache test) |
+| Two loads a cycle to different banks or to one row | no replay | 2.00 loads a cycle, 0 replays; ports take turns on a bank conflict | `make test` (`ld_pair`) |
+| Drains a cycle, stores to one row / to rows of different banks / alternating rows of one bank | 1 / 1 / not a target | 1.00 / 0.96 / 1.00 (48 stores each) | `make test` (`drain_rate`) |
+| Drains a cycle, stores alternating between page-aligned arrays in one bank | not a target | 1.00 on one thread and on two; 0.52 when every store writes a row the write queue does not hold; 0.94 to 0.98 with loads on the same banks | `make test` (`c4_bank_rows`) |
+| MSHRs in use at once under a miss stream | 8 | 8 | `make test` (`mshr_stream`) |
+| Replays by cause, `rand_busy` seed 1, simulator (port 0 / port 1 / drain retries) | printed | bank 3,760 / 3,738 / 0, tag write 1,901 / 1,942 / 0, writeback line 509 / 534 / 141, writeback full 206 / 253 / 38, row in write queue 189 / 206 / 0, allocation turn 134 / 158 / 66, MSHRs full 35 / 30 / 7, leaving 5 / 0 / 33, lock busy 10 / 0 / 0, refusal window 0 / 0 / 413 | `make test` (`rand_busy`) |
+| Protocol models | pass, each run under 5 minutes | link messages 3.24 M states in 148 s; pipeline 2.54 M states in 112 s; pipeline with two threads' drains 2.90 M states in 163 s (4 threads each, alone on the machine) | `make model` |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +99.8 ps (MSHR eviction pick to the probe queue), +36.6 ps by the layout estimate | `make synth` (`build/synth_dc`) |
+| Named paths: load request, tag compare to bank request, bank read to load response, write-queue merge, MSHR allocation, state port to invalidation | 0 ps or more | +231.8, +1035.3, +1340.4, +621.4, +268.4, +406.1 ps | `make synth` |
+| Cells, area, flops, macros | none | 47,299 cells, 26,592 um2, 7,325 flops, 6 `fakeram7_64x256` and 4 `fakeram7_256x256` | `make synth` |
+| Mutants of the cache killed | 30 one-line faults, each killed or at most two waived as equivalent | 29 of 30 killed, 1 waived (m24, a lint sink with no load, proved equal on the load pipeline by the equivalence steps and by eqy) | `make mutants` (`make mutants-dc`) |
+
 ## Building and testing
 
 The test command, run by `.ci/run`, is:
@@ -124,7 +191,11 @@ make lint test elab coverage formal mutants
 lists. `make test` runs the unit smoke tests in the simulator and every line of
 `dv/tests.txt` in the simulator and in Verilator, with the bound checkers on.
 `make elab` is the elaboration check of the whole design for latches,
-combinational loops and undriven or multiply driven nets. `make coverage`
+combinational loops and undriven or multiply driven nets. Each of these also
+runs for the L1 data cache, by a second make call with the cache's lists
+(`dv/dc/tests.txt`, `dv/dc/unit/units.txt`), and `make lint-dc`, `make
+test-dc`, `make elab-dc`, `make mutants-dc` and `make synth-dc` run the
+cache alone. `make coverage`
 runs the test list again in a Verilator build with line and branch coverage
 and fails below 90 % of the RTL's lines or branches (the predictor RAM model
 is excluded, and runs of known issues are not counted), or when a cover
@@ -132,7 +203,8 @@ point of the test plan (`dv/README.rst`, Section 8) is not hit and not listed
 there as unreachable. `make mutants` applies each of the 36 drawn faults
 of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy; 30 in
 the first draw and 6 later on the store index table) and runs its unit's
-test, and fails on a survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
+test, then the 30 of the cache's table `dv/mutants/dc_mutants.tsv`, and
+fails on a survivor. `make formal` runs the SymbiYosys proofs of `dv/formal` (the
 scheduling matrix, the ordering checker, the filter and the allocator's free
 lists at reduced sizes, the ownership check and the allocator's pick and
 count trees at full size) and fails on any failed, undecided or timed-out
@@ -146,7 +218,42 @@ The tools that run each step are listed in `tools/README.rst`.
 
 ## Known issues
 
-Each known issue is listed with its reason. The first is a test that stays
+The known issues of the L1 data cache come first, each with its reason.
+
+- The cache is not yet connected to the LSU: no system test runs both
+  blocks together, so the figures of the cache come from its own testbench
+  and the LSU's from its model L1.
+- The cache has no formal proofs. `make formal` covers the LSU only, and
+  ownership, ordering and progress of the cache rest on its protocol models,
+  its bound checkers and its tests.
+- The cache's pipeline model checks no liveness: its deadlock property did
+  not finish within five minutes and became a cover. The variant of that
+  model without the C1 slot check passes, so only the locked load's replay
+  half of row C1 is shown necessary there. Row C4 (the write queue) is not
+  in either model. The model document lists what each model leaves out.
+- The write queue makes one bank request a cycle. A stream in which every
+  store writes a row that the queue does not hold (more than four rows in
+  rotation) drains at 0.52 stores a cycle (`c4_bank_rows`).
+- Only one probe is in flight at a time, and plain loads get no hold after
+  their fill, so a peer could in principle take a line between a load's fill
+  and its retry again and again. No test shows it.
+- The post-fill hold table has 8 entries. With more than 8 holds alive in 32
+  cycles it holds every probe for the rest of the oldest hold, which never
+  happened in the tests.
+- The cache ignores protocol errors on the link, as specified. A Grant
+  without data to an MSHR that needs data leaves that MSHR waiting forever.
+- `link_d_ready` depends on the D payload through the MSHR's bank lookup
+  (an input-to-output path), and `l1inv_valid` on the probe's tag compare in
+  the same cycle. Synthesis meets 400 MHz with the cache's own constraints,
+  but the LSU's constraints assume these L1 inputs early in the cycle, and
+  the two constraint files have not been reconciled. The cache has not been
+  through layout.
+- From a random two-state start the simulator clears the cache's flops at
+  the first rising clock edge in reset, not at once, when the reset
+  synchronizer already holds zero. The testbench checks the outputs in reset
+  from that edge.
+
+The LSU's known issues follow. The first is a test that stays
 in the list, marked `known` in `dv/tests.txt` because it misses the
 forwarding target. Its figures are from `make test` (seed 1), simulator
 first and Verilator second, and the kinds of its misses are printed by the
