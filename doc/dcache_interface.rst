@@ -1,6 +1,6 @@
-===============================================
+================================================
 Nasturtium L1 Data Cache Interface Specification
-===============================================
+================================================
 
 1. Overview
 ===========
@@ -236,23 +236,27 @@ Order   Case                                                  Answer
                                                               (LOCK_BUSY)
 6       Line valid, locked load, line chosen as a victim      Replay
                                                               (LEAVING)
-7       Line in E or M, locked load, no state write to the    Hit, lock set
-        line in cycle ``t+1`` or ``t+2``, row and bank as in
-        2 and 3
-8       Line in E or M, locked load, state write met          Replay
-                                                              (LOCK_HIT)
-9       Line in S, locked load                                As case 10 to
-                                                              12, StoU
-10      An MSHR not yet filled holds the line                 Miss, its id
-11      The writeback buffer holds the line                   Replay
+7       Line in E or M, locked load, the row is in the write  Replay
+        queue or its bank not granted                         (WQ_ROW or
+                                                              BANK)
+8       Line in E or M, locked load, a state write to the     Replay
+        line in cycle ``t+1`` or ``t+2``                      (LOCK_HIT)
+9       Line in E or M, locked load                           Hit, lock set
+10      Line in S, locked load                                As cases 11
+                                                              to 13, StoU
+11      An MSHR not yet filled holds the line                 Miss, its id
+12      The writeback buffer holds the line                   Replay
                                                               (WB_LINE)
-12      Otherwise                                             Miss with a new
+13      Otherwise                                             Miss with a new
                                                               MSHR, or replay
                                                               (Section 5.5)
 ======  ====================================================  ==============
 
 A plain load hits in S, E or M, also when the line is a chosen victim or an
-MSHR upgrades it. A hit returns the word as it is after every drain accepted
+MSHR upgrades it. Every state write that can meet a locked hit comes from a
+probe or an eviction of its line, whose line read holds the load's bank in
+the cycle of the write (Section 5.10), so such a load replays BANK and case 8
+is not seen at the ports. The case is kept as a guard. A hit returns the word as it is after every drain accepted
 before cycle ``t`` and every fill signalled up to cycle ``t``. A load request
 in the cycle of an invalidation of its line, or in the cycle before it, may
 hit with the old data.

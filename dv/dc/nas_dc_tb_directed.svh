@@ -1515,8 +1515,10 @@ class nas_dc_directed extends nas_dc_env;
       3: begin
         // The driver sends no drain while a locked load is in flight, so
         // the store after the request is let through by hand.
-        if (offset > 0 && cycle == at_r && core.amo_state[0] == A_ISSUED) core.amo_state[0] = A_LOAD;
-        if (offset > 0 && cycle == at_r + 1 && core.amo_state[0] == A_LOAD && ld_a.ld.state == L_FLIGHT)
+        if (offset > 0 && cycle == at_r && core.amo_state[0] == A_ISSUED)
+          core.amo_state[0] = A_LOAD;
+        if (offset > 0 && cycle == at_r + 1 && core.amo_state[0] == A_LOAD &&
+            ld_a.ld.state == L_FLIGHT)
           core.amo_state[0] = A_ISSUED;
         if (ld_a.status.size() != 0 && st_a.status.size() != 0) begin
           note($sformatf(
@@ -1532,9 +1534,11 @@ class nas_dc_directed extends nas_dc_env;
                )
                ));
           if (ld_a.first_req != at_r)
-            fail($sformatf("locked load requested in cycle %0d, planned %0d", ld_a.first_req, at_r));
+            fail($sformatf(
+                 "locked load requested in cycle %0d, planned %0d", ld_a.first_req, at_r));
           if (st_a.first_acc != at_r + offset)
-            fail($sformatf("store accepted in cycle %0d, planned %0d", st_a.first_acc, at_r + offset));
+            fail($sformatf(
+                 "store accepted in cycle %0d, planned %0d", st_a.first_acc, at_r + offset));
           if (offset > 0) expect_store(st_a, DR_RETRY, DC_CAUSE_NO_VICTIM);
           no_victim_seen += store_causes(st_a, DC_CAUSE_NO_VICTIM);
           go(4, "set held", 100);
@@ -1568,7 +1572,7 @@ class nas_dc_directed extends nas_dc_env;
   endfunction
 
   // =========================================================================
-  // LOCK_HIT: a probe's state write in the locked load's second cycle
+  // A probe's state write in the locked load's second cycle
   // =========================================================================
   function void lock_state_write();
     addr_t word0 = {ln_x, 6'h00};
@@ -1620,12 +1624,13 @@ class nas_dc_directed extends nas_dc_env;
           void'(store(0, {ln_x, 3'(draw(1, 7)), 3'b000}, "store to take the line back"));
           go(1, "line held in M again", 600);
         end else begin
-          $display("FIGURE lock_state_write_lock_hit_offsets%s",
+          $display("FIGURE lock_state_write_held_off_offsets%s",
                    lock_hit_offsets == "" ? " none" : lock_hit_offsets);
           if (lock_hit_missed != "")
-            fail({"state write in the locked load's second or third cycle without LOCK_HIT:",
+            fail({"state write in the locked load's second or third cycle without a replay:",
                   lock_hit_missed});
-          if (seen_of("LOCK_HIT") == 0) fail("no locked load was replayed LOCK_HIT");
+          if (seen_of("state write met") == 0)
+            fail("no probe's state write met a locked load in its second or third cycle");
           go(900, "sweep");
         end
       end
@@ -1634,12 +1639,14 @@ class nas_dc_directed extends nas_dc_env;
   endfunction
 
   // A probe toN shows its state write on the invalidation port. One in the
-  // second or third cycle of the locked load must give LOCK_HIT.
+  // second or third cycle of the locked load must make it replay, LOCK_HIT or
+  // BANK, because the probe's line read holds the load's bank in the cycle of
+  // its state write.
   function void lock_state_report();
     string what;
     bit    met = flag && inv_at >= at_r + 1 && inv_at <= at_r + 2;
     bit    lock_hit = ld_a.status.size() != 0 && ld_a.status[0] == ST_REPLAY &&
-        ld_a.cause[0] == int'(DC_CAUSE_LOCK_HIT);
+        (ld_a.cause[0] == int'(DC_CAUSE_LOCK_HIT) || ld_a.cause[0] == int'(DC_CAUSE_BANK));
     what = $sformatf(
         "AMO %0d probe %s planned r%0d: probe taken %s, invalidation %s, locked hit request %s, answers %s",
         iter,
@@ -1665,8 +1672,9 @@ class nas_dc_directed extends nas_dc_env;
       fail($sformatf("probe taken in cycle %0d, planned %0d", at_b, at_r + offset));
     if (!ld_a.hit_seen || ld_a.unlock == null || !ld_a.unlock.acked)
       fail({"AMO did not complete: ", what});
-    if (lock_hit) begin
-      count("LOCK_HIT");
+    if (met) count("state write met");
+    if (lock_hit && met) begin
+      count("held off");
       lock_hit_offsets = $sformatf("%s %s r%0d", lock_hit_offsets, flag ? "toN" : "toS", offset);
     end else if (met) begin
       lock_hit_missed = $sformatf(
