@@ -177,6 +177,7 @@ The following figures were measured by the make target named in each row.
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +99.8 ps (MSHR eviction pick to the probe queue), +36.6 ps by the layout estimate | `make synth` (`build/synth_dc`) |
 | Named paths: load request, tag compare to bank request, bank read to load response, write-queue merge, MSHR allocation, state port to invalidation | 0 ps or more | +231.8, +1035.3, +1340.4, +621.4, +268.4, +406.1 ps | `make synth` |
 | Cells, area, flops, macros | none | 47,299 cells, 26,592 um2, 7,325 flops, 6 `fakeram7_64x256` and 4 `fakeram7_256x256` | `make synth` |
+| RTL line and branch coverage of the cache, and its test-plan cover points | at least 90 % each; every point hit or listed as unreachable | 99.6 % of lines, 96.6 % of branches; 50 of 54 points hit, 4 unreachable with their reasons (`dv/dc/README.rst`, Section 8.3) | `make coverage` (`make coverage-dc`) |
 | Mutants of the cache killed | 30 one-line faults, each killed or at most two waived as equivalent | 29 of 30 killed, 1 waived (m24, a lint sink with no load, proved equal on the load pipeline by the equivalence steps and by eqy) | `make mutants` (`make mutants-dc`) |
 
 ## Building and testing
@@ -191,11 +192,13 @@ make lint test elab coverage formal mutants
 lists. `make test` runs the unit smoke tests in the simulator and every line of
 `dv/tests.txt` in the simulator and in Verilator, with the bound checkers on.
 `make elab` is the elaboration check of the whole design for latches,
-combinational loops and undriven or multiply driven nets. Each of these also
-runs for the L1 data cache, by a second make call with the cache's lists
-(`dv/dc/tests.txt`, `dv/dc/unit/units.txt`), and `make lint-dc`, `make
-test-dc`, `make elab-dc`, `make mutants-dc` and `make synth-dc` run the
-cache alone. `make coverage`
+combinational loops and undriven or multiply driven nets. Each of these, and
+`make coverage` and `make mutants`, also runs for the L1 data cache, by a
+second make call with the cache's lists (`dv/dc/tests.txt`,
+`dv/dc/unit/units.txt`, the test plan `dv/dc/README.rst`), and `make
+lint-dc`, `make test-dc`, `make elab-dc`, `make coverage-dc`, `make
+mutants-dc` and `make synth-dc` run the cache alone. `make formal` covers the
+LSU only. `make coverage`
 runs the test list again in a Verilator build with line and branch coverage
 and fails below 90 % of the RTL's lines or branches (the predictor RAM model
 is excluded, and runs of known issues are not counted), or when a cover
