@@ -27,8 +27,8 @@ TIMESCALE     := 1ns/1ps
 RAM_MACRO     := fakeram7_2048x39
 RAM_MODEL     := rtl/sim/$(RAM_MACRO).v
 
-# The L1 data cache runs lint, test and elab with its own lists, by a second
-# make call that overrides the names above. The PDK declares the smaller tag
+# The L1 data cache runs each target with its own lists, by a second make
+# call that overrides the names above (BOTH_BLOCKS below). The PDK declares the smaller tag
 # macro with a black-box attribute that the elaboration check refuses, so the
 # check reads the team's model of it instead, as a black box.
 DC_MACROS     := fakeram7_64x256 fakeram7_256x256
@@ -87,6 +87,15 @@ REQUIRED_EXES := $(TOOL_EXES) $(VERILATOR) $(SLANG) \
 
 all: lint test elab
 
+# $(call BOTH_BLOCKS,TARGET,CACHE_VARS): TARGET-block for the LSU, then for
+# the cache with DC_VARS and CACHE_VARS; fails when either fails
+define BOTH_BLOCKS
+@status=0; \
+$(MAKE) $(1)-block || status=1; \
+$(MAKE) $(1)-block $(DC_VARS) $(2) || status=1; \
+exit $$status
+endef
+
 check-tools:
 	@missing=0; \
 	for exe in $(REQUIRED_EXES); do \
@@ -114,10 +123,7 @@ LINT_CMDS := \
   "slang-tb|$(SLANG_LINT) --timescale $(TIMESCALE) --top $(TB_TOP) -f $(RTL_SIM_F) -f $(TB_F)"
 
 lint: check-tools
-	@status=0; \
-	$(MAKE) lint-block || status=1; \
-	$(MAKE) lint-block $(DC_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,lint)
 
 # the cache alone
 lint-dc: check-tools
@@ -222,10 +228,7 @@ unit: check-tools
 # Top-level tests
 # -----------------------------------------------------------------------------
 test: check-tools
-	@status=0; \
-	$(MAKE) test-block || status=1; \
-	$(MAKE) test-block $(DC_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,test)
 
 # the cache alone
 test-dc: check-tools
@@ -315,10 +318,7 @@ DC_COV_VARS    = COV_DIR=$(BUILD)/coverage_dc COV_PLAN=dv/dc/README.rst
 
 .PHONY: coverage coverage-block coverage-dc
 coverage: check-tools
-	@status=0; \
-	$(MAKE) coverage-block || status=1; \
-	$(MAKE) coverage-block $(DC_VARS) $(DC_COV_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,coverage,$(DC_COV_VARS))
 
 # the cache alone
 coverage-dc: check-tools
@@ -358,10 +358,7 @@ coverage-block:
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab: check-tools
-	@status=0; \
-	$(MAKE) elab-block || status=1; \
-	$(MAKE) elab-block $(DC_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,elab)
 
 # the cache alone
 elab-dc: check-tools
@@ -399,10 +396,7 @@ DC_SYNTH_VARS  = SYNTH_DIR=$(BUILD)/synth_dc SYNTH_SDC=syn/nas_dc.sdc \
 
 .PHONY: synth synth-dc synth-block
 synth: check-tools
-	@status=0; \
-	$(MAKE) synth-block || status=1; \
-	$(MAKE) synth-block $(DC_VARS) $(DC_SYNTH_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,synth,$(DC_SYNTH_VARS))
 
 # the cache alone
 synth-dc: check-tools
@@ -522,10 +516,7 @@ DC_MUTANT_VARS = MUTANT_TABLE=dv/mutants/dc_mutants.tsv MUTANT_WAIVERS=dv/mutant
 
 .PHONY: mutants-block mutants-dc
 mutants: check-tools
-	@status=0; \
-	$(MAKE) mutants-block || status=1; \
-	$(MAKE) mutants-block $(DC_VARS) $(DC_MUTANT_VARS) || status=1; \
-	exit $$status
+	$(call BOTH_BLOCKS,mutants,$(DC_MUTANT_VARS))
 
 # the cache alone
 mutants-dc: check-tools
