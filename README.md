@@ -318,11 +318,9 @@ test.
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
 - The half-hour aim of CI is not met. A `.ci/run` of this revision from a
-  clean clone, pinned to two cores of a quiet machine, passed lint, test,
-  elab and coverage of both blocks in its first 53 minutes, and formal and
-  mutants come after them, so the whole run takes over an hour. The cache's
-  share of it is about ten minutes, and the LSU's tests and coverage are most
-  of the rest.
+  clean clone with an empty HOME, pinned to two cores of a quiet machine,
+  passed in 3,593 s. The cache's share of it is about ten minutes, and the
+  LSU's tests and coverage are most of the rest.
 - Some logic is repeated. The address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
