@@ -429,10 +429,13 @@ Port                 Dir  Width  Meaning
 
 Every load that is committed returns, byte for byte, the value of the
 youngest older store of its own thread to that byte, or where there is none,
-the value of memory. More exactly, for each byte: when that store had not
-been acknowledged on the drain port before the load's last L1 request, the
-byte is the store's. Otherwise it is the L1's byte as returned to that
-request, which includes every drain accepted before it. A load never returns
+the value of memory. More exactly, the byte is the store's when the store
+had not been acknowledged on the drain port before the cycle of the load's
+last L1 request, nor in it. When the store was acknowledged before that
+cycle, the byte is the L1's byte as returned to that request, which includes
+every drain accepted before it. When the store was acknowledged in the cycle
+of the request itself, the byte is either the store's or the L1's byte of
+that request. A load never returns
 data of the other thread's stores before they are written to the L1, and
 never forwards from another thread. Values written back for a load that is
 later flushed are not checked.

@@ -1020,7 +1020,7 @@ off the port.
    cycle, as the drain port allows, and the other thread's store is offered
    in its place.
 
-A store acked in the cycle of a load's L1 request must still forward to the
+A store acked in the cycle of a load's L1 request may still forward to the
 load (interface specification, Section 5.1), but its entry is freed at the
 ack. The FP compare therefore also reads an entry drained in the previous
 cycle, and the FP1 compare (``ldp_walk_event``) also one drained two cycles
