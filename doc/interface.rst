@@ -255,6 +255,9 @@ Port               Dir  Width  Meaning
 A store is reported once its address and data are present and its
 pre-commit ordering check has finished. Any ordering-flush request caused by
 the store is raised no later than the cycle in which the store is reported.
+When the thread's request is held low after a transfer in that cycle
+(Section 4.7), the request is raised no later than the cycle after the
+answering flush instead, unless that flush removes the load.
 The ROB must not commit a store before it is reported.
 
 4.6 ROB head, commit and flush
@@ -442,8 +445,8 @@ later flushed are not checked.
 
 The block may write back a load before older stores of the thread have their
 addresses. When such a store turns out to write bytes of the load, the block
-raises an ordering-flush request for the load (or an older load) before the
-store is reported on the completion port.
+raises an ordering-flush request for the load (or an older load) within the
+time given in Section 4.5.
 
 5.2 Latency
 -----------

@@ -935,9 +935,12 @@ in S receives a recheck mark. A direct flag is visible on ``ordf_valid`` in
 S+3. A flag through a recheck mark is visible in S+4, or in S+5 on a walking
 load selected in S, whose deciding compare is in S+3. ``lq_psearch_done`` is
 raised in S+5 (``PSEARCH_DONE_LAT``) for every pre-commit search, so every
-violation that the search finds is requested no later than its report. The
-coherence search registers the invalidation or drain, compares in the next
-cycle, and its request is visible three cycles after the event.
+violation that the search finds is requested no later than its report. When
+the report falls while the thread's request is held low after a transfer
+(``nas_lq_ordf``), the violation is requested no later than f1 of the
+answering flush instead. The coherence search registers the invalidation or
+drain, compares in the next cycle, and its request is visible three cycles
+after the event.
 
 6.2 Search window
 -----------------
