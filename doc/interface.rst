@@ -643,12 +643,15 @@ Offset  Name                  Access  Meaning
                                       written by every write. While it is
                                       0, wait hints are dropped too. Bit 1
                                       clear-now: writing 1 clears the
-                                      predictor, reads 0.
+                                      predictor, reads 0. Bits 63 to 2
+                                      read as zero and ignore writes.
 0x08    ``EPOCH_INTERVAL``    RW      Bits 31 to 0: cycles between
                                       predictor clears, 0 never (reset 0).
                                       Any clear restarts the interval. No
                                       cycles elapse while it is 0, so a
-                                      write from 0 starts the count.
+                                      write from 0 starts the count. Bits
+                                      63 to 32 read as zero and ignore
+                                      writes.
 0x10    ``EPOCH_COUNT``       RO      Bits 31 to 0: predictor clears since
                                       reset
 0x18    ``CNT_FORWARD``       RO      Loads that forwarded from a store
