@@ -668,7 +668,9 @@ Offset  Name                  Access  Meaning
 Other offsets read as zero and ignore writes. A counter read shows the
 events up to two cycles before the cycle in which the request is accepted. A
 new ``EPOCH_INTERVAL`` is compared with the elapsed cycles from the second
-cycle after the write is accepted. The C header
+cycle after the write is accepted. A write while the count runs does not
+restart it, and when the elapsed cycles already reach the new value, the
+clear follows as soon as the new value applies. The C header
 ``include/nas_lsu_regs.h`` gives the same map.
 
 7. Atomics and fences
