@@ -164,7 +164,7 @@ thread ``t`` are busy.
 -----------------
 
 Two load-operand ports deliver the base register value and immediate of
-loads, in any order and at any time after the dispatch response, once per
+loads, in any order and from the cycle of the dispatch response on, once per
 load. Either port may carry any LQ index, but the two ports must not carry
 the same index in one cycle. There is no backpressure.
 
