@@ -249,7 +249,9 @@ Port               Dir  Width  Meaning
 ``cmpl_data``      out  64     Result: 0 for an SC that succeeded and 1
                                 for one that failed, the old memory value
                                 for an AMO (sign-extended from 32 bits for
-                                a word), zero otherwise
+                                a word), zero otherwise. Zero whenever
+                                ``cmpl_trap`` is set, also for an SC or
+                                AMO.
 =================  ===  =====  ==============================================
 
 A store is reported once its address and data are present and its
