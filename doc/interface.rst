@@ -57,6 +57,11 @@ After reset the queues are empty, the predictor holds no valid entry, all
 counters are zero and the registers hold their reset values. The contents of
 the predictor's SRAM are never used after reset.
 
+The L1 data cache is reset whenever the block is. Both run on the one core
+clock, and some L1 state ends only with a later request of the block, such
+as the lock between an AMO's locked hit and its unlocking write, or a
+thread's refusal of drains until the refused store is sent again.
+
 3. Conventions
 ==============
 
