@@ -401,6 +401,8 @@ stores to drain, they take turns, and a thread that waits for a fill does not
 hold the port. A drain to a line that the L1 invalidates in the same or an
 earlier cycle gets a miss.
 
+A store has drained from the cycle in which the ack of its drain arrives.
+
 4.10 L1 invalidation
 --------------------
 
@@ -515,8 +517,8 @@ partial tag and writes at least one of the load's bytes. Where there is
 none, it is the second predicted store. Two words of one bucket with equal
 partial tags are not told apart, so the store chosen can be at another word.
 It is then compared like any other store, and the load reads the L1. A store
-the thread has drained, one removed by a flush, an SC and an AMO are never
-chosen by address.
+drained before the cycle of the load's L1 request, one removed by a flush,
+an SC and an AMO are never chosen by address.
 
 A load may also find that older stores of its thread which have finished
 their ordering check, but have not drained, may write its word. The block
