@@ -402,6 +402,10 @@ hold the port. A drain to a line that the L1 invalidates in the same or an
 earlier cycle gets a miss.
 
 A store has drained from the cycle in which the ack of its drain arrives.
+The SQ entry of a store (op kind 1) is returned at that ack. The entry of an
+SC or AMO stays after the op's outcome until its commit, and then leaves
+through the drain path in its thread's drain order without a request on the
+port. Until then it counts against the thread's ``disp_sq_room``.
 
 4.10 L1 invalidation
 --------------------
