@@ -264,7 +264,7 @@ pre-commit ordering check has finished. Any ordering-flush request caused by
 the store is raised no later than the cycle in which the store is reported.
 When the thread's request is held low after a transfer in that cycle
 (Section 4.7), the request is raised no later than the cycle after the
-answering flush instead, unless that flush removes the load.
+answering flush instead, unless that flush removes the flagged load.
 The ROB must not commit a store before it is reported.
 
 4.6 ROB head, commit and flush
@@ -402,7 +402,7 @@ hold the port. A drain to a line that the L1 invalidates in the same or an
 earlier cycle gets a miss.
 
 A store has drained from the cycle in which the ack of its drain arrives.
-The SQ entry of a store (op kind 1) is returned at that ack. The entry of an
+The SQ entry of an ordinary store is returned at that ack. The entry of an
 SC or AMO stays after the op's outcome until its commit, and then leaves
 through the drain path in its thread's drain order without a request on the
 port. Until then it counts against the thread's ``disp_sq_room``.
