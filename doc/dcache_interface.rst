@@ -226,8 +226,10 @@ following cases that applies gives the answer.
 ======  ====================================================  ==============
 Order   Case                                                  Answer
 ======  ====================================================  ==============
-1       A fill writes the tag arrays in cycle ``t``           Replay
-                                                              (TAG_WRITE)
+1       A fill with data writes the tag arrays in cycle       Replay
+        ``t``, the cycle before its fill signal (an upgrade   (TAG_WRITE)
+        granted without data writes only the state and
+        replays no load, Section 5.2)
 2       Line valid, plain load, the row is in the write       Replay
         queue                                                 (WQ_ROW)
 3       Line valid, plain load, its bank not granted          Replay (BANK)
@@ -269,13 +271,17 @@ ports take turns.
 5.2 Fills
 ---------
 
-``l1fill_valid`` names an MSHR in the cycle after its line became readable,
-so a load requested in the cycle of the fill signal or later hits or misses on
-its own merit. Every MSHR named in a miss response is later named by exactly
-one fill, and a miss response never names an MSHR whose fill was already
-signalled. A miss may be answered in the same cycle as the fill of its MSHR,
-and the core then retries. An upgrade granted without data signals a fill
-too.
+``l1fill_valid`` names an MSHR in the cycle after its fill writes the line's
+state, and a load requested in the cycle of the fill signal or later hits or
+misses on its own merit. A fill whose Grant carried data writes the tag in
+the same cycle as the state, and a load requested in that cycle replays
+(TAG_WRITE). An upgrade granted without data keeps its tag, writes only the
+state and signals a fill like any other. A load requested in the cycle of
+that state write is answered on the new state, in which a locked load of the
+line can hit and set the lock (case 9 of Section 5.1). Every MSHR named in
+a miss response is later named by exactly one fill, and a miss response never
+names an MSHR whose fill was already signalled. A miss may be answered in the
+same cycle as the fill of its MSHR, and the core then retries.
 
 5.3 Drains
 ----------
