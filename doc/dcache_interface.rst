@@ -348,6 +348,19 @@ is free (MSHR_FULL), when no way of the set can be a victim (NO_VICTIM), or
 when the victim is valid and no writeback buffer entry is free (WB_FULL), in
 that order of checks.
 
+The turn moves on after every cycle in which any requester needs an
+allocation, also when the requester on turn is refused, and a freed MSHR is
+held for no requester. The turns therefore give no bound on the MSHRs that
+loads can take while a drain waits for one, and none is specified. While both
+load ports need an allocation in every cycle, they hold the turn alternately,
+and a drain that needs one in the cycle after a turn of port 0 loses the turn
+to port 1 without changing that order. A drain that tries at a fixed even
+interval, such as a lone store resent in every fourth cycle, then holds the
+turn at most once, and that turn is refused (MSHR_FULL) unless an MSHR is
+free in its cycle. The drain's wait ends when one of its tries meets both the
+turn and a free MSHR, which depends on the load traffic and on when MSHRs are
+freed.
+
 An MSHR for StoU keeps the line's own way. Any other MSHR chooses a victim
 way among the ways of the set that no MSHR reserves, that are not locked and
 that are not the way of a locked load in flight: the lowest invalid way if
