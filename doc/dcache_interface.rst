@@ -10,11 +10,11 @@ a 32 KiB, 8-way set-associative, physically indexed and tagged, write-back
 and write-allocate cache with 64-byte lines and MESI states. Toward the core
 it presents the L1 ports of ``nas_lsu`` exactly as the LSU's interface
 specification defines them (Sections 4.8 to 4.10, 5.1, 5.3, 5.6 and 7): two
-load ports with a 3-cycle hit, the fill port, the drain port and the
-invalidation port. Toward the memory system it is a coherent client of a home
-agent on a five-channel link. This document specifies what is seen at the
-ports of ``nas_dc``. It is complete enough to build a reference model and
-tests from.
+load ports that answer a hit two cycles after its request, the fill port, the
+drain port and the invalidation port. Toward the memory system it is a
+coherent client of a home agent on a five-channel link. This document
+specifies what is seen at the ports of ``nas_dc``. It is complete enough to
+build a reference model and tests from.
 
 The cache is non-blocking. Eight miss status holding registers (MSHRs)
 track outstanding lines, so loads hit under misses and further misses go out
