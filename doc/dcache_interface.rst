@@ -10,11 +10,11 @@ a 32 KiB, 8-way set-associative, physically indexed and tagged, write-back
 and write-allocate cache with 64-byte lines and MESI states. Toward the core
 it presents the L1 ports of ``nas_lsu`` exactly as the LSU's interface
 specification defines them (Sections 4.8 to 4.10, 5.1, 5.3, 5.6 and 7): two
-load ports with a 3-cycle hit, the fill port, the drain port and the
-invalidation port. Toward the memory system it is a coherent client of a home
-agent on a five-channel link. This document specifies what is seen at the
-ports of ``nas_dc``. It is complete enough to build a reference model and
-tests from.
+load ports that answer a hit two cycles after its request, the fill port, the
+drain port and the invalidation port. Toward the memory system it is a
+coherent client of a home agent on a five-channel link. This document
+specifies what is seen at the ports of ``nas_dc``. It is complete enough to
+build a reference model and tests from.
 
 The cache is non-blocking. Eight miss status holding registers (MSHRs)
 track outstanding lines, so loads hit under misses and further misses go out
@@ -226,8 +226,10 @@ following cases that applies gives the answer.
 ======  ====================================================  ==============
 Order   Case                                                  Answer
 ======  ====================================================  ==============
-1       A fill writes the tag arrays in cycle ``t``           Replay
-                                                              (TAG_WRITE)
+1       A fill with data writes the tag arrays in cycle       Replay
+        ``t``, the cycle before its fill signal (an upgrade   (TAG_WRITE)
+        granted without data writes only the state and
+        replays no load, Section 5.2)
 2       Line valid, plain load, the row is in the write       Replay
         queue                                                 (WQ_ROW)
 3       Line valid, plain load, its bank not granted          Replay (BANK)
@@ -269,13 +271,17 @@ ports take turns.
 5.2 Fills
 ---------
 
-``l1fill_valid`` names an MSHR in the cycle after its line became readable,
-so a load requested in the cycle of the fill signal or later hits or misses on
-its own merit. Every MSHR named in a miss response is later named by exactly
-one fill, and a miss response never names an MSHR whose fill was already
-signalled. A miss may be answered in the same cycle as the fill of its MSHR,
-and the core then retries. An upgrade granted without data signals a fill
-too.
+``l1fill_valid`` names an MSHR in the cycle after its fill writes the line's
+state, and a load requested in the cycle of the fill signal or later hits or
+misses on its own merit. A fill whose Grant carried data writes the tag in
+the same cycle as the state, and a load requested in that cycle replays
+(TAG_WRITE). An upgrade granted without data keeps its tag, writes only the
+state and signals a fill like any other. A load requested in the cycle of
+that state write is answered on the new state, in which a locked load of the
+line can hit and set the lock (case 9 of Section 5.1). Every MSHR named in
+a miss response is later named by exactly one fill, and a miss response never
+names an MSHR whose fill was already signalled. A miss may be answered in the
+same cycle as the fill of its MSHR, and the core then retries.
 
 5.3 Drains
 ----------
@@ -341,6 +347,19 @@ retries (ALLOC). The requester that gets it replays or retries when no MSHR
 is free (MSHR_FULL), when no way of the set can be a victim (NO_VICTIM), or
 when the victim is valid and no writeback buffer entry is free (WB_FULL), in
 that order of checks.
+
+The turn moves on after every cycle in which any requester needs an
+allocation, also when the requester on turn is refused, and a freed MSHR is
+held for no requester. The turns therefore give no bound on the MSHRs that
+loads can take while a drain waits for one, and none is specified. While both
+load ports need an allocation in every cycle, they hold the turn alternately,
+and a drain that needs one in the cycle after a turn of port 0 loses the turn
+to port 1 without changing that order. A drain that tries at a fixed even
+interval, such as a lone store resent in every fourth cycle, then holds the
+turn at most once, and that turn is refused (MSHR_FULL) unless an MSHR is
+free in its cycle. The drain's wait ends when one of its tries meets both the
+turn and a free MSHR, which depends on the load traffic and on when MSHRs are
+freed.
 
 An MSHR for StoU keeps the line's own way. Any other MSHR chooses a victim
 way among the ways of the set that no MSHR reserves, that are not locked and
