@@ -392,9 +392,9 @@ that a probe took is not released. The Acquire goes out after the eviction
 has read the line, or at once when the way was invalid.
 
 Grant data beats are written into the banks as they arrive. After the last
-beat, or after a Grant without data, the tag and the state are written, the
-fill port names the MSHR in the next cycle, GrantAck goes out on E, and the
-MSHR is free again once E has taken the GrantAck.
+beat the tag and the state are written, and after a Grant without data the
+state alone. The fill port names the MSHR in the next cycle, GrantAck goes
+out on E, and the MSHR is free again once E has taken the GrantAck.
 
 5.7 Probes
 ----------

@@ -199,7 +199,7 @@ writeback entry is filled, and then reports the line as not held. So a
 ProbeAck waits behind a Release of its own line that was ready before it, and
 the home sees the Release first.
 
-8. Data banks
+7. Data banks
 =============
 
 The bank arbiter serves, per bank, a probe or eviction line read first, then a
@@ -210,7 +210,7 @@ different rows of one bank take turns. A write-queue request that has waited 8
 cycles goes ahead of loads, and a load port refused its bank 4 times in a row
 keeps the write queue off that bank at its next request.
 
-7. Probes
+8. Probes
 =========
 
 Probes queue in arrival order. The head probe waits for the lock, for the
