@@ -240,6 +240,14 @@ The known issues of the L1 data cache come first, each with its reason.
 - Only one probe is in flight at a time, and plain loads get no hold after
   their fill, so a peer could in principle take a line between a load's fill
   and its retry again and again. No test shows it.
+- The MSHR allocation turns give no bound on the wait of a drain to a
+  missing line (`doc/dcache_interface.rst`, Section 5.5). The turn moves on
+  also when the requester on turn finds no free MSHR, so while both load
+  ports miss to new lines in every cycle, a drain resent at a fixed even
+  interval can lose every freed MSHR to the loads, and one thread's load
+  misses can hold off the other thread's store. A run of `nas_dc_mshr` alone
+  with such traffic (a scratch harness, not in the test list) saw a drain
+  wait 6,444 cycles. No test of the list measures this wait.
 - The post-fill hold table has 8 entries. With more than 8 holds alive in 32
   cycles it holds every probe for the rest of the oldest hold, which never
   happened in the tests.
