@@ -41,6 +41,15 @@
     longint            fill_cycles[8];
 
     // fairness
+    localparam longint    ALIAS_WARM      = 1500;
+    localparam longint    ALIAS_WINDOW    = 6000;
+    localparam longint    ALIAS_MISSES    = 100;
+    localparam bit [63:0] ALIAS_BASE      = 64'h8018_0000;
+    localparam bit [63:0] ALIAS_MISS_BASE = 64'h9000_0000;
+
+    bit                alias_loop;
+    int                slow_fill_min;
+    int                slow_fill_max;
     int                store_thread;
     int                load_thread;
     longint            window_start;
@@ -50,8 +59,21 @@
     real               shared_rate[THREADS];
     bit                measured[THREADS];
     int                share_min[THREADS];
+    int                share_max[THREADS];
     longint            share_sum[THREADS];
     longint            share_cycles[THREADS];
+    bit                window_over;
+    int                iteration;
+    int                alias_line;
+    longint            ops_done;
+    longint            ops_late;
+    longint            alone_ops[THREADS];
+    longint            alone_late[THREADS];
+    longint            shared_ops[THREADS];
+    longint            shared_late[THREADS];
+    longint            store_missed;
+    longint            store_acked;
+    longint            load_refused;
 
     // store stream and loop
     longint            cmpl_at[$];
@@ -76,7 +98,8 @@
     endfunction
 
     function bit handles(string name);
-      return name inside {"pool_corner", "fairness_store_miss", "store_stream", "ld_st_loop"};
+      return name inside {"pool_corner", "fairness_store_miss", "fairness_store_alias",
+                          "store_stream", "ld_st_loop"};
     endfunction
 
     // =========================================================================
@@ -93,10 +116,15 @@
       knobs.permille_inv   = 0;
       knobs.permille_flush = 0;
       knobs.pct_late       = 0;
-      if (test == "fairness_store_miss") begin
-        knobs.fill_delay_min = 150;
-        knobs.fill_delay_max = 200;
+      alias_loop           = test == "fairness_store_alias";
+      slow_fill_min        = alias_loop ? 40 : 150;
+      slow_fill_max        = alias_loop ? 60 : 200;
+      if (test == "fairness_store_miss" || alias_loop) begin
+        knobs.fill_delay_min = slow_fill_min;
+        knobs.fill_delay_max = slow_fill_max;
       end
+      // every L1 request of the aliasing loop hits, also two on one bank
+      if (alias_loop) knobs.pct_bank_replay = 0;
       loop_iterations = 150;
     endfunction
 
@@ -107,6 +135,10 @@
       episode   = 0;
       contests  = 0;
       win_order = "";
+      alias_line   = 0;
+      store_missed = 0;
+      store_acked  = 0;
+      load_refused = 0;
       for (int t = 0; t < THREADS; t++) begin
         word_next[t] = 0;
         pc_next[t]   = 0;
@@ -129,10 +161,16 @@
       return 64'h0031_4150_0002_8000 + 64'(t) * 64'h1_0000 + 64'(i % 1024) * 8;
     endfunction
 
-    // A line of its own for every store, marked absent in the L1
+    // A line of its own for every store, marked absent in the L1. The
+    // aliasing test numbers its lines across both threads, so that no store
+    // meets a line filled for the other thread.
     function bit [63:0] missing_line(int t);
       bit [63:0] a;
-      a = 64'h0052_0000_0000_0000 + 64'(t) * 64'h1_0000_0000 + 64'(miss_next[t]) * 64;
+      if (alias_loop) begin
+        a = ALIAS_MISS_BASE + 64'(alias_line) * 64;
+        alias_line++;
+      end else
+        a = 64'h0052_0000_0000_0000 + 64'(t) * 64'h1_0000_0000 + 64'(miss_next[t]) * 64;
       miss_next[t]++;
       l1.force_absent(a[55:6]);
       return a;
@@ -144,9 +182,10 @@
     endfunction
 
     function nas_op put(int t, bit [2:0] kind, bit [63:0] addr, bit [63:0] pc,
-                        bit [63:0] data = 64'h0, int gap = 1);
+                        bit [63:0] data = 64'h0, int gap = 1, bit [1:0] size = 2'd3,
+                        bit sign = 1'b0);
       nas_op op;
-      op = rob.add_op(t, kind, 2'd3, 1'b0, addr, data == 64'h0 ? rand64() : data, pc, gap);
+      op = rob.add_op(t, kind, size, sign, addr, data == 64'h0 ? rand64() : data, pc, gap);
       op.op_delay   = 0;
       op.data_delay = 0;
       return op;
@@ -175,6 +214,35 @@
           if (i == 3 || i == 7) void'(put(t, KIND_STORE, store_word(t, 2 * it + i / 4), pc));
           else void'(put(t, KIND_LOAD, load_word(t, 8 * it + i), pc));
         end
+    endfunction
+
+    // ld; ld; lw; sd over four arrays of 256 doublewords, at the same PCs in
+    // every iteration
+    function void add_alias_loop(int t, int iterations);
+      for (int it = 0; it < iterations; it++) begin
+        bit [63:0] offset;
+        bit [63:0] pc;
+        offset = 64'(iteration % 256) * 8;
+        pc     = env.pc_base[t] + 64'h5_0000;
+        void'(put(t, KIND_LOAD, ALIAS_BASE + offset, pc));
+        void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h1000 + offset, pc + 64'd4));
+        void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h2000 + offset, pc + 64'd8, 64'h0, 1, 2'd2,
+                  1'b1));
+        void'(put(t, KIND_STORE, ALIAS_BASE + 64'h3000 + offset, pc + 64'd12));
+        iteration++;
+      end
+    endfunction
+
+    function void add_store_misses(int t, int stores);
+      for (int i = 0; i < stores; i++) void'(put(t, KIND_STORE, missing_line(t), next_pc(t)));
+    endfunction
+
+    // The aliasing test lengthens both programs while it measures, so that
+    // neither runs dry inside the window.
+    function void extend(int t);
+      if (rob.prog[t].size() - rob.disp_ptr[t] >= 128) return;
+      if (t == load_thread) add_alias_loop(t, 64);
+      else add_store_misses(t, 64);
     endfunction
 
     function void truncate(int t);
@@ -232,7 +300,8 @@
       if (finished) return;
       case (test)
         "pool_corner":         pool_sample();
-        "fairness_store_miss": fairness_sample();
+        "fairness_store_miss",
+        "fairness_store_alias": fairness_sample();
         "store_stream":        stream_sample();
         "ld_st_loop":          loop_sample();
         default: ;
@@ -437,36 +506,38 @@
     // =========================================================================
     // For each pair of roles the load thread first runs alone, then again
     // while the store thread holds its whole SQ share with stores whose
-    // lines miss and fill slowly.
+    // lines miss and fill slowly. fairness_store_miss runs a load stream to
+    // its end, fairness_store_alias runs the aliasing loop over a fixed
+    // window after a warm-up.
     function void fairness_sample();
       int a;
       int b;
       a = store_thread;
       b = load_thread;
+      if (alias_loop) watch_drains();
       case (stage)
         0: if (quiet()) begin
           store_thread = episode;
           load_thread  = 1 - episode;
-          add_load_stream(load_thread, 150);
-          window_start = cycle;
-          loads_done   = 0;
+          start_loads(load_thread);
           next_stage();
         end
         1: begin
-          count_loads(b);
+          measure_loads(b);
           if (quiet()) begin
-            alone_rate[b] = real'(loads_done) / real'(window_end - window_start);
-            for (int i = 0; i < 90; i++)
-              void'(put(a, KIND_STORE, missing_line(a), next_pc(a)));
+            alone_rate[b] = load_rate();
+            alone_ops[b]  = ops_done;
+            alone_late[b] = ops_late;
+            add_store_misses(a, alias_loop ? 64 : 90);
             next_stage();
           end
         end
         2: begin
+          if (alias_loop) extend(a);
           if (rob.held_sq[a] >= SQ_THREAD_MAX) begin
-            add_load_stream(b, 150);
-            window_start    = cycle;
-            loads_done      = 0;
+            start_loads(b);
             share_min[a]    = SQ_ENTRIES;
+            share_max[a]    = 0;
             share_sum[a]    = 0;
             share_cycles[a] = 0;
             stats.bump("fairness_share_full");
@@ -476,12 +547,18 @@
                            a, rob.held_sq[a], SQ_THREAD_MAX));
         end
         3: begin
-          count_loads(b);
-          share_cycles[a]++;
-          share_sum[a] += longint'(rob.held_sq[a]);
-          if (rob.held_sq[a] < share_min[a]) share_min[a] = rob.held_sq[a];
-          if (rob.thread_done(b) && l1.drained(b)) begin
-            shared_rate[b] = real'(loads_done) / real'(window_end - window_start);
+          measure_loads(b);
+          if (alias_loop && !window_over) extend(a);
+          if (in_window()) begin
+            share_cycles[a]++;
+            share_sum[a] += longint'(rob.held_sq[a]);
+            if (rob.held_sq[a] < share_min[a]) share_min[a] = rob.held_sq[a];
+            if (rob.held_sq[a] > share_max[a]) share_max[a] = rob.held_sq[a];
+          end
+          if ((!alias_loop || window_over) && rob.thread_done(b) && l1.drained(b)) begin
+            shared_rate[b] = load_rate();
+            shared_ops[b]  = ops_done;
+            shared_late[b] = ops_late;
             measured[b]    = 1'b1;
             truncate(a);
             knobs.fill_delay_min = 0;
@@ -490,8 +567,8 @@
           end
         end
         4: if (quiet()) begin
-          knobs.fill_delay_min = 150;
-          knobs.fill_delay_max = 200;
+          knobs.fill_delay_min = slow_fill_min;
+          knobs.fill_delay_max = slow_fill_max;
           episode++;
           stage = 0;
           if (episode == THREADS) finished = 1'b1;
@@ -500,13 +577,72 @@
       endcase
     endfunction
 
+    function void start_loads(int t);
+      if (alias_loop) begin
+        iteration = 0;
+        add_alias_loop(t, 64);
+      end else add_load_stream(t, 150);
+      window_start = cycle;
+      window_over  = 1'b0;
+      loads_done   = 0;
+      ops_done     = 0;
+      ops_late     = 0;
+    endfunction
+
+    // The load stream counts from its start to its last load commit, the
+    // aliasing loop over its window, after which its program is cut.
+    function bit in_window();
+      if (!alias_loop) return 1'b1;
+      return cycle >= window_start + ALIAS_WARM &&
+             cycle < window_start + ALIAS_WARM + ALIAS_WINDOW;
+    endfunction
+
+    function void measure_loads(int t);
+      if (alias_loop && window_over) return;
+      if (alias_loop && cycle >= window_start + ALIAS_WARM + ALIAS_WINDOW) begin
+        window_over = 1'b1;
+        truncate(t);
+        return;
+      end
+      if (in_window()) count_loads(t);
+      if (alias_loop) extend(t);
+    endfunction
+
+    function real load_rate();
+      if (alias_loop) return real'(loads_done) / real'(ALIAS_WINDOW);
+      return real'(loads_done) / real'(window_end - window_start);
+    endfunction
+
     function void count_loads(int t);
-      for (int s = 0; s < SLOTS; s++)
-        if (committed_now(rob.drv_cmt[s]) && rob.drv_cmt[s].op.thread == t &&
-            rob.drv_cmt[s].is_load()) begin
-          loads_done++;
-          window_end = cycle;
-        end
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_inst x;
+        x = rob.drv_cmt[s];
+        if (!committed_now(x) || x.op.thread != t) continue;
+        if (alias_loop) count_operands(x);
+        if (!x.is_load()) continue;
+        loads_done++;
+        window_end = cycle;
+      end
+    endfunction
+
+    // An operand is late when a port taken by another op held it past the
+    // cycle after the dispatch response.
+    function void count_operands(nas_inst x);
+      ops_done++;
+      if (x.op_cycle > x.resp_cycle + 1 || (x.is_store() && x.data_cycle > x.resp_cycle + 1))
+        ops_late++;
+    endfunction
+
+    // Drain answers by role: misses and acks of the store thread, refusals
+    // of the load thread
+    function void watch_drains();
+      nas_dr_resp r;
+      r = l1.drv_dr_resp;
+      if (r == null || stage == 0) return;
+      if (r.thread == load_thread) begin
+        if (r.status != ST_ACK) load_refused++;
+      end else if (r.status == ST_MISS) store_missed++;
+      else if (r.status == ST_ACK) store_acked++;
     endfunction
 
     // =========================================================================
@@ -643,6 +779,38 @@
             if (ratio < 85.0)
               fail($sformatf("thread %0d keeps %0.1f%% of its committed-load rate, below 85%%", b,
                              ratio));
+          end
+        end
+        "fairness_store_alias": begin
+          if (stats.get("fairness_share_full") != 64'(THREADS))
+            fail($sformatf("store thread reached its SQ share %0d times, expected %0d",
+                           stats.get("fairness_share_full"), THREADS));
+          if (store_missed < ALIAS_MISSES || store_acked != store_missed)
+            fail($sformatf("store thread's drains answered with %0d misses and %0d acks, expected one miss and one ack after the fill for each store, at least %0d",
+                           store_missed, store_acked, ALIAS_MISSES));
+          if (load_refused != 0)
+            fail($sformatf("%0d drains of the load thread were refused, expected every one acked",
+                           load_refused));
+          if (stats.get("l1_load_miss") != 0 || stats.get("l1_load_replay") != 0)
+            fail($sformatf("L1 load requests answered with %0d misses and %0d replays, expected every one to hit",
+                           stats.get("l1_load_miss"), stats.get("l1_load_replay")));
+          for (int b = 0; b < THREADS; b++) begin
+            real ratio;
+            real mean;
+            if (!measured[b]) begin
+              fail($sformatf("committed-load rate of thread %0d not measured", b));
+              continue;
+            end
+            ratio = 100.0 * shared_rate[b] / alone_rate[b];
+            mean  = real'(share_sum[1-b]) / real'(share_cycles[1-b]);
+            $display("FAIRALIAS thread %0d ld; ld; lw; sd, committed loads per cycle over %0d cycles after %0d of warm-up: alone %0.3f, while thread %0d fills its SQ share with missing stores %0.3f, share of solo %0.1f%% (target at least 85%%); thread %0d held %0d to %0d SQ entries, mean %0.1f",
+                     b, ALIAS_WINDOW, ALIAS_WARM, alone_rate[b], 1 - b, shared_rate[b], ratio,
+                     1 - b, share_min[1-b], share_max[1-b], mean);
+            $display("FAIRALIAS thread %0d committed ops with an operand later than the cycle after the dispatch response: alone %0d of %0d, beside thread %0d %0d of %0d",
+                     b, alone_late[b], alone_ops[b], 1 - b, shared_late[b], shared_ops[b]);
+            if (ratio < 85.0)
+              fail($sformatf("thread %0d keeps %0.1f%% of its committed-load rate (%0.3f beside thread %0d's stores to missing lines, %0.3f alone, thread %0d holding %0.1f SQ entries on average), below 85%%",
+                             b, ratio, shared_rate[b], 1 - b, alone_rate[b], 1 - b, mean));
           end
         end
         "store_stream": begin
