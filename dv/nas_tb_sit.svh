@@ -2,18 +2,25 @@
 // nas_tb_sit.svh : directed tests of the four-way table, exemption and hint
 // =============================================================================
 
+  // Pre-commit search port, driven from sq_psearch_* by tb
+  logic        obs_psearch_valid;
+  logic        obs_psearch_thread;
+  logic [52:0] obs_psearch_word;
+  logic [7:0]  obs_psearch_mask;
+
   // ===========================================================================
   // Frame word, store between the forwarding store and the load, wait hint
   // ===========================================================================
-  // frame_word_four_stores, exempt_sc_between and fp1_forward_evicted run
-  // episodes with the flow of the second-store tests. hint_fairness first
-  // teaches its load with episodes and then runs two free streams, one per
-  // thread.
+  // frame_word_four_stores, exempt_sc_between, exempt_sc_search_select and
+  // fp1_forward_evicted run episodes with the flow of the second-store tests.
+  // hint_fairness first teaches its load with episodes and then runs two free
+  // streams, one per thread.
   class nas_sit extends nas_hint;
 
     localparam int PART_FRAME       = 20;
     localparam int PART_SC_BETWEEN  = 21;
     localparam int PART_EVICT       = 22;
+    localparam int PART_SEARCH_SEL  = 23;
 
     // frame word: a word, a half and two bytes
     localparam int FIELDS           = 4;
@@ -35,6 +42,13 @@
     localparam int BETWEEN_LEAD     = 12;
     localparam int BETWEEN_NEED_LO  = -6;
     localparam int BETWEEN_NEED_HI  = 4;
+
+    // SC searched in the select cycle of a walking load
+    localparam int SELECT_FIRST     = -6;
+    localparam int SELECT_LAST      = 6;
+    localparam int SELECT_LEAD      = 8;
+    localparam int SELECT_HOLD      = 40;
+    localparam int SELECT_ROUNDS    = 2;
 
     // wait hint beside a load stream of the other thread
     localparam int STREAM_LOADS     = 3000;
@@ -74,14 +88,17 @@
     int        instances[THREADS];
     int        waited[THREADS];
 
+    // exempt_sc_search_select: value of L's first writeback
+    bit [63:0] select_first_data;
+
     function new(nas_env e);
       super.new(e);
       frame_order = '{'{0, 1, 2, 3}, '{1, 2, 3, 0}, '{2, 3, 0, 1}, '{3, 0, 1, 2}, '{0, 1, 2, 3}};
     endfunction
 
     function bit handles(string name);
-      return name inside {"frame_word_four_stores", "exempt_sc_between", "hint_fairness",
-                          "fp1_forward_evicted"};
+      return name inside {"frame_word_four_stores", "exempt_sc_between", "exempt_sc_search_select",
+                          "hint_fairness", "fp1_forward_evicted"};
     endfunction
 
     // =========================================================================
@@ -430,6 +447,198 @@
       if (f.write_cycle > sel) count({"scenario_between_", kind, "_select_before_f_write"});
       if (ep.op["L"].named != 0) count({"scenario_between_", kind, "_load_named"});
       count({"scenario_between_", kind, "_checked"});
+    endfunction
+
+    // =========================================================================
+    // SC searched in the select cycle of a walking load
+    // =========================================================================
+    // LR; S: sh; P: sd; SC: sc.d; L: lh. S and L cover the same halfword of
+    // word W, the SC writes all of W, and P writes a word of other filter and
+    // table buckets. L is taught distances 1 and 2, so P is its first and S
+    // its second predicted store, and S is also its table candidate. The
+    // thread's commits are held, so S stays undrained and the SC cannot
+    // execute. Once S and P are reported, the SC's data and L's operand are
+    // sent a planned number of cycles apart. L's FP compare finds P
+    // completed at another word, so L walks and compares S in its second
+    // slot. When the SC's pre-commit search is granted in L's select cycle,
+    // its search reaches the port two cycles later, L's filter read counts S
+    // alone, L forwards from S by the count of one, and the SC's search must
+    // name L before it commits.
+    function bit [63:0] select_pc(int t);
+      return sit_pc(t, 11, 0);
+    endfunction
+
+    function bit [63:0] select_word(int t);
+      return env.line_base(1'b0, t, 140);
+    endfunction
+
+    function bit [63:0] select_other_word(int t);
+      return env.line_base(1'b0, t, 141) + 64'd8;
+    endfunction
+
+    // Checked against the bucket definitions, so that a wrong choice fails
+    // rather than passes idly
+    function void check_select_words(int t);
+      bit [63:0] w;
+      bit [63:0] y;
+      w = select_word(t);
+      y = select_other_word(t);
+      if (filter_bucket(y) == filter_bucket(w) || table_bucket(y) == table_bucket(w))
+        fail($sformatf("word %h of exempt_sc_search_select shares a bucket with %h", y, w));
+    endfunction
+
+    // A thread takes LQ entries of alternating parity, and the pipe serves
+    // one parity. A load of another line in the first episode of odd rounds
+    // shifts that alternation, so L is selected on the other pipe. It comes
+    // after the LR, which executes at the head while the commits are held.
+    function void select_episode(int t, int round, int offset);
+      nas_episode   e;
+      bit [63:0]    w;
+      nas_op        s;
+      nas_op        op;
+      nas_atomic_op sc;
+      e = open_episode(offset);
+      w = select_word(t);
+      e.at["part"]   = longint'(PART_SEARCH_SEL);
+      e.at["offset"] = longint'(offset);
+      e.at["thread"] = longint'(t);
+      op = put(e, "LR", t, KIND_LR, 2'd3, w, 0, 0);
+      void'(quiet_atomic(op, 4'd0));
+      if (round % 2 == 1 && offset == SELECT_FIRST)
+        void'(put(e, "X", t, KIND_LOAD, 2'd3, env.line_base(1'b0, t, 142), 0, 0));
+      s = put(e, "S", t, KIND_STORE, 2'd1, w + 64'd2, 0, 0);
+      void'(put(e, "P", t, KIND_STORE, 2'd3, select_other_word(t), 0, 0));
+      op = put(e, "SC", t, KIND_SC, 2'd3, w, 0, WITHHELD);
+      sc = quiet_atomic(op, 4'd0);
+
+      // The SC's halfword differs from S's, so that the two values tell apart
+      if (sc.data[31:16] == s.data[15:0]) begin
+        sc.data[31:16] = ~sc.data[31:16];
+        sc.operand     = sc.data;
+      end
+      void'(put(e, "L", t, KIND_LOAD, 2'd1, w + 64'd2, WITHHELD, 0, select_pc(t)));
+      close_episode(e);
+    endfunction
+
+    function void build_select();
+      nas_episode e;
+      for (int t = 0; t < THREADS; t++) begin
+        check_select_words(t);
+        for (int r = 0; r < 2; r++) begin
+          teach(t, select_pc(t), 2);
+          teach(t, select_pc(t), 1);
+        end
+      end
+
+      // Training is switched off, so that the SC's search cannot teach L to
+      // predict the SC
+      e = open_episode(-1, 1'b0);
+      e.at["part"]         = longint'(PART_TEACH);
+      e.at["training_off"] = 1;
+      close_episode(e);
+      for (int round = 0; round < SELECT_ROUNDS; round++)
+        for (int t = 0; t < THREADS; t++)
+          for (int offset = SELECT_FIRST; offset <= SELECT_LAST; offset++)
+            select_episode(t, round, offset);
+    endfunction
+
+    // The SC's search on the port and L's first writeback are noted. Once
+    // S and P are reported and the SC has its address, the SC's data is
+    // planned SELECT_LEAD cycles ahead and L's operand offset from it. The
+    // commits resume SELECT_HOLD cycles after the SC's data.
+    function void watch_select();
+      int        t;
+      bit [63:0] w;
+      nas_inst   x;
+      t = int'(ep.get("thread"));
+      w = select_word(t);
+      x = ep.op["L"].last_inst;
+      if (obs_psearch_valid === 1'b1 && int'(obs_psearch_thread) == t &&
+          obs_psearch_word == w[55:3] && obs_psearch_mask == 8'hff)
+        ep.mark("SC.search", cycle);
+      if (x != null && x.wb_done && x.wb_cycle == cycle && !x.wb_trap && !ep.seen("L.wb1")) begin
+        ep.at["L.wb1"]    = cycle;
+        ep.at["L.pipe1"]  = longint'(x.wb_pipe);
+        select_first_data = x.wb_data;
+      end
+      case (ep.stage)
+        0: if (ep.seen("LR.wb") && ep.seen("S.cmpl") && ep.seen("P.cmpl") && ep.seen("SC.addr") &&
+               loads_accepted(t)) begin
+          ep.at["data_plan"] = cycle + longint'(SELECT_LEAD);
+          release_data(ep.op["SC"], ep.get("data_plan"));
+          release_addr(ep.op["L"], ep.get("data_plan") + ep.get("offset"));
+          ep.stage = 1;
+        end
+        1: if (cycle >= ep.get("data_plan") + longint'(SELECT_HOLD)) begin
+          rob.hold_commit[t] = 1'b0;
+          ep.stage = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Every L commits the SC's halfword. Where the SC's search was on the
+    // port two cycles after L's first select, L must have walked, written
+    // back S's halfword five cycles after that select and been named by an
+    // ordering-flush request.
+    function void measure_select();
+      nas_atomic_inst a;
+      nas_op          o;
+      nas_inst        x;
+      bit [63:0]      expected;
+      bit [63:0]      forwarded;
+      longint         sel;
+      longint         search;
+      int             t;
+      int             p;
+      string          what;
+      t    = int'(ep.get("thread"));
+      o    = ep.op["L"];
+      x    = o.last_inst;
+      a    = rob.ai_of(ep.op["SC"].last_inst);
+      what = $sformatf("episode %0d (thread %0d, L's operand %0d cycles from the SC's data)",
+                       ep.index, t, ep.get("offset"));
+      if (a == null || !a.committed || x == null || !x.committed) begin
+        fail($sformatf("%s: the SC or L did not commit", what));
+        return;
+      end
+      if (!a.sc_ok) fail($sformatf("%s: %s failed although its reservation was held", what,
+                                   a.describe()));
+      expected = extend_value({48'h0, ep.op["SC"].data[31:16]}, 2'd1, o.sign);
+      if (x.wb_data != expected) begin
+        fail($sformatf("%s: L %s committed %h, expected %h from %s", what, x.describe(), x.wb_data,
+                       expected, a.describe()));
+        return;
+      end
+      if (!ep.seen("SC.search") || !ep.seen("L.req") || !ep.seen("L.wb1")) begin
+        fail($sformatf("%s: the SC's pre-commit search, L's first L1 request or its first writeback was not seen",
+                       what));
+        return;
+      end
+
+      // The SC's grant against L's first select
+      sel    = ep.get("L.req") - 1;
+      search = ep.get("SC.search");
+      count($sformatf("scenario_select_grant_%s", offset_name(search - 2 - sel)));
+      if (search == sel + 2) begin
+        p         = int'(ep.get("L.pipe1"));
+        forwarded = extend_value({48'h0, ep.op["S"].data[15:0]}, 2'd1, o.sign);
+        if (!rf.walk_at[p].exists(sel + 3) || ep.get("L.wb1") != sel + 5 ||
+            select_first_data != forwarded) begin
+          fail($sformatf("%s: L %s, selected in cycle %0d with the SC's search two cycles later, did not forward S's value %h in its second slot (first writeback %h in cycle %0d on pipe %0d, %0d second-store comparisons in cycle %0d)",
+                         what, x.describe(), sel, forwarded, select_first_data, ep.get("L.wb1"),
+                         p, walks(p, sel + 3, sel + 3), sel + 3));
+          return;
+        end
+        if (o.named == 0) begin
+          fail($sformatf("%s: L %s forwarded S's value past the SC and was named by no ordering-flush request",
+                         what, x.describe()));
+          return;
+        end
+        count($sformatf("scenario_select_search_in_select_t%0d", t));
+        count($sformatf("scenario_select_search_in_select_pipe%0d", p));
+      end
+      count("scenario_select_checked");
     endfunction
 
     // =========================================================================
@@ -814,10 +1023,11 @@
       line_next = 0;
       pc_next   = 64'h0000_0000_8058_0000;
       case (test)
-        "frame_word_four_stores": build_frame();
-        "exempt_sc_between":      build_between();
-        "hint_fairness":          build_fairness();
-        "fp1_forward_evicted":    build_evict();
+        "frame_word_four_stores":  build_frame();
+        "exempt_sc_between":       build_between();
+        "exempt_sc_search_select": build_select();
+        "hint_fairness":           build_fairness();
+        "fp1_forward_evicted":     build_evict();
         default: fail($sformatf("no script for %s", test));
       endcase
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 0;
@@ -862,6 +1072,7 @@
           rob.hold_commit[t]     = 1'b1;
           rob.disp_limit[1 - t]  = ep.first[1 - t];
         end
+        PART_SEARCH_SEL: rob.hold_commit[t] = 1'b1;
         default: ;
       endcase
     endfunction
@@ -889,6 +1100,7 @@
       case (part())
         PART_FRAME:      watch_frame();
         PART_SC_BETWEEN: watch_between();
+        PART_SEARCH_SEL: watch_select();
         PART_EVICT:      watch_loads_after_stores();
         default: ;
       endcase
@@ -901,6 +1113,7 @@
       case (part())
         PART_FRAME:      if (ep.test_case) measure_frame();
         PART_SC_BETWEEN: measure_between();
+        PART_SEARCH_SEL: measure_select();
         PART_EVICT:      if (ep.test_case) measure_evict();
         default: ;
       endcase
@@ -910,9 +1123,11 @@
       int taught_n;
       int untaught_n;
       int offsets_n;
+      int select_n;
       taught_n   = THREADS * FRAME_ORDERS * (FRAME_ROUNDS - FRAME_WARM);
       untaught_n = THREADS * (UNTAUGHT_ROUNDS - UNTAUGHT_WARM);
       offsets_n  = THREADS * (BETWEEN_LAST - BETWEEN_FIRST + 1);
+      select_n   = SELECT_ROUNDS * THREADS * (SELECT_LAST - SELECT_FIRST + 1);
       if (!finished) fail($sformatf("%0d of %0d episodes ran", cur < 0 ? 0 : cur, eps.size()));
       case (test)
         "frame_word_four_stores": begin
@@ -948,6 +1163,19 @@
             for (longint d = longint'(BETWEEN_NEED_LO); d <= longint'(BETWEEN_NEED_HI); d++)
               env.need($sformatf("scenario_between_%s_select_%s", name, offset_name(d)), 1);
           end
+        end
+        "exempt_sc_search_select": begin
+          $display("SEARCHSEL %s: %0d episodes, %0d checked, SC granted in L's select cycle: thread 0 %0d, thread 1 %0d, pipe 0 %0d, pipe 1 %0d",
+                   test, eps.size(), stats.get("scenario_select_checked"),
+                   stats.get("scenario_select_search_in_select_t0"),
+                   stats.get("scenario_select_search_in_select_t1"),
+                   stats.get("scenario_select_search_in_select_pipe0"),
+                   stats.get("scenario_select_search_in_select_pipe1"));
+          env.need("scenario_select_checked", longint'(select_n));
+          for (int t = 0; t < THREADS; t++)
+            env.need($sformatf("scenario_select_search_in_select_t%0d", t), 1);
+          for (int p = 0; p < PIPES; p++)
+            env.need($sformatf("scenario_select_search_in_select_pipe%0d", p), 1);
         end
         "fp1_forward_evicted": begin
           $display("EVICT  %s: %0d episodes, %0d of %0d loads forwarded from the FP1 store out of the table (thread 0 %0d, thread 1 %0d, pipe 0 %0d, pipe 1 %0d)",

@@ -134,6 +134,23 @@ module tb;
   always_comb obs_walk_event = dut.ldp_walk_event;
 `endif
 
+  // pre-commit search port, the same way
+`ifdef NAS_NETLIST
+  always_comb begin
+    obs_psearch_valid  = dut.u_lq.sq_psearch_valid;
+    obs_psearch_thread = dut.u_lq.sq_psearch_thread;
+    obs_psearch_word   = dut.u_lq.sq_psearch_addr;
+    obs_psearch_mask   = dut.u_lq.sq_psearch_mask;
+  end
+`else
+  always_comb begin
+    obs_psearch_valid  = dut.sq_psearch_valid;
+    obs_psearch_thread = dut.sq_psearch_thread;
+    obs_psearch_word   = dut.sq_psearch_addr;
+    obs_psearch_mask   = dut.sq_psearch_mask;
+  end
+`endif
+
   // ===========================================================================
   // Control outputs known after reset
   // ===========================================================================
