@@ -240,16 +240,17 @@ Row   Failing case                                Severity      Fix             
 ====  ==========================================  ============  ====================================  ==========================================
 T1    LR; F ``sd`` to x; SC ``sc.d`` to x; L      Data          An SC without ``aq`` holds no load    ``exempt_sc_between`` (L issued in each
       ``ld`` of x. If the SC were resolved,       corruption    and is searched and counted in the    cycle around the SC, the reservation held
-      searched and undrained while L forwards                   filter before it executes, while F    and lost, and an AMO) and the bound
-      from F, L would be exempt (F a way with no                is still in the SQ, so the plan's     checker's assertion that no exempt load
-      way between) and would commit F's value                   reasoning from the order of           has an SC or AMO of its thread between its
-      although the SC succeeds.                                 execution does not cover it. A run    forwarding store and itself that writes
-                                                                of ``exempt_sc_between`` on the       one of its bytes and has been searched or
-                                                                design without a fix showed L         performed (``a_exempt_no_atomic_between``).
-                                                                committing F's value. The way
-                                                                exemption is now not used while the
-                                                                load's thread has an SC or AMO in
-                                                                the SQ.
+      searched and undrained while L forwards                   filter before it executes, while F    and lost, and an AMO),
+      from F, L would be exempt (F a way with no                is still in the SQ, so the plan's     ``exempt_sc_search_select`` (the SC
+      way between) and would commit F's value                   reasoning from the order of           granted its search in the select cycle of
+      although the SC succeeds.                                 execution does not cover it. A run    a walking L that forwards from F by the
+                                                                of ``exempt_sc_between`` on the       count of one) and the bound checker's
+                                                                design without a fix showed L         assertion that no exempt load has an SC or
+                                                                committing F's value. The way         AMO of its thread between its forwarding
+                                                                exemption is now not used while the   store and itself that writes one of its
+                                                                load's thread has an SC or AMO in     bytes and was searched or performed by the
+                                                                the SQ.                               load's select
+                                                                                                      (``a_exempt_no_atomic_between``).
 T2    S1 to word A is a way of its bucket. An     Data          The floor applies only to a store     The ``floor`` scenario of
       eviction in another bucket raises the       corruption    that would become the oldest valid    ``tb_nas_sq_sit`` (a floor raised in
       thread's floor above S2, a store to A                     way of its bucket. A store younger    another bucket, then a late store between

@@ -868,11 +868,13 @@ drains. A load that forwarded from that store by the way rule would then
 commit a value older than the SC's. The way exemption is therefore not used
 while the load's thread has an SC or AMO in the SQ (``amo_thread_atomic``,
 registered from the SQ's valid and atomic flags, long before a younger load
-reaches c2). The other exemptions need no such term, because a store between
-the forwarding store and the load that is searched is also counted in the
-load's bucket. The bound checker asserts for every exempt load that no SC or
-AMO of its thread that writes one of the load's bytes, and has been searched
-or performed, lies between its forwarding store and itself.
+reaches c2). The other exemptions need no such term. A store between the
+forwarding store and the load that was searched by the load's select is
+counted in the count that the load read in c1, and one granted its search in
+the select cycle or later flags the load through its own search (Section
+6.1). The bound checker asserts for every exempt load that no SC or AMO of
+its thread that writes one of the load's bytes, and was searched or performed
+by the load's select, lies between its forwarding store and itself.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.

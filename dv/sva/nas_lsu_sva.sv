@@ -262,13 +262,17 @@ bind nas_lsu nas_lsu_sva u_issue_sva (.*);
 // A load that forwards in full and is exempt from the filter wait takes the
 // forwarding store's value although the filter counts stores of its word.
 // That is safe only while no SC or AMO of the thread that writes one of the
-// load's bytes, and has had its pre-commit search or been performed, lies
-// between the forwarding store and the load, because no later search of that
-// SC or AMO flags the load. One not yet searched flags the load in its own
-// pre-commit search, and one of other bytes does not change the load's
-// value, so both are left out. The pipes' compare state and the SQ's searched
-// flags are read through the bind, so this checker shares the file of the
-// top checker, hence the lint waiver.
+// load's bytes, and was searched or performed by the load's select, lies
+// between the forwarding store and the load. The filter counts a store from
+// the cycle after its searched flag is set, so the flags of the select cycle
+// are those behind the count that the load reads in c1. An SC or AMO granted
+// its search in the select cycle or later reaches the search port after the
+// load has issued and flags the load itself, and one of other bytes does not
+// change the load's value, so both are left out. The flags are registered at
+// each pipe's filter read and held over a walk, whose second compare uses
+// the same count. The pipes' compare state and the SQ's searched flags are
+// read through the bind, so this checker shares the file of the top checker,
+// hence the lint waiver.
 // verilator lint_off DECLFILENAME
 module nas_lsu_exempt_sva (
     clk,
@@ -281,6 +285,7 @@ module nas_lsu_exempt_sva (
     sq_searched,
     sq_word_addr,
     sq_mask,
+    filter_read_c1,
     exempt_c2,
     exempt_thread_c2,
     exempt_tail_c2,
@@ -301,6 +306,7 @@ module nas_lsu_exempt_sva (
   input logic [SQ_ENTRIES-1:0]                      sq_searched;
   input logic [SQ_ENTRIES*WORD_ADDR_W-1:0]          sq_word_addr;
   input logic [SQ_ENTRIES*MASK_W-1:0]               sq_mask;
+  input logic [LD_PIPES-1:0]                        filter_read_c1;
   input logic [LD_PIPES-1:0]                        exempt_c2;
   input logic [LD_PIPES*TID_W-1:0]                  exempt_thread_c2;
   input logic [LD_PIPES*TAG_W-1:0]                  exempt_tail_c2;
@@ -314,13 +320,29 @@ module nas_lsu_exempt_sva (
     return diff[TAG_W-1];
   endfunction
 
+  // searched or performed, in the cycle before and at each pipe's select
+  logic [SQ_ENTRIES-1:0]          searched_prev_q;
+  logic [LD_PIPES*SQ_ENTRIES-1:0] searched_at_select_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      searched_prev_q      <= '0;
+      searched_at_select_q <= '0;
+    end else begin
+      searched_prev_q <= amo_sq_performed | sq_searched;
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (filter_read_c1[p]) searched_at_select_q[p*SQ_ENTRIES+:SQ_ENTRIES] <= searched_prev_q;
+      end
+    end
+  end
+
   logic [LD_PIPES-1:0] atomic_between;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       atomic_between[p] = 1'b0;
       for (int e = 0; e < SQ_ENTRIES; e++) begin
-        if (sq_valid[e] && amo_sq_atomic[e] && (amo_sq_performed[e] || sq_searched[e]) &&
+        if (sq_valid[e] && amo_sq_atomic[e] && searched_at_select_q[p*SQ_ENTRIES+e] &&
             sq_word_addr[e*WORD_ADDR_W+:WORD_ADDR_W] == exempt_word_c2[p*WORD_ADDR_W+:WORD_ADDR_W] &&
             (sq_mask[e*MASK_W+:MASK_W] & exempt_mask_c2[p*MASK_W+:MASK_W]) != '0 &&
             sq_thread[e] == exempt_thread_c2[p*TID_W+:TID_W] &&
@@ -349,6 +371,7 @@ bind nas_lsu nas_lsu_exempt_sva u_exempt_sva (
     .sq_searched        (u_sq.entry_searched),
     .sq_word_addr       (sq_word_addr),
     .sq_mask            (sq_mask),
+    .filter_read_c1     (ldp_filt_rd_c1),
     .exempt_c2          ({g_ldpipe[1].u_ldpipe.c2_pass && !g_ldpipe[1].u_ldpipe.c2_walk_go &&
                           g_ldpipe[1].u_ldpipe.c2_filter_exempt,
                           g_ldpipe[0].u_ldpipe.c2_pass && !g_ldpipe[0].u_ldpipe.c2_walk_go &&
