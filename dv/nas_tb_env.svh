@@ -10,6 +10,7 @@
   typedef class nas_hint;
   typedef class nas_cover_cases;
   typedef class nas_sit;
+  typedef class nas_filter;
 
   class nas_reg_check;
     nas_reg_op op;
@@ -44,6 +45,8 @@
     bit                cover_cases_test;
     nas_sit            sit;
     bit                sit_test;
+    nas_filter         filt;
+    bit                filt_test;
     int                seed;
     bit                finished;
 
@@ -101,6 +104,7 @@
       hint  = new(this);
       cover_cases = new(this);
       sit   = new(this);
+      filt  = new(this);
     endfunction
 
     // =========================================================================
@@ -599,6 +603,9 @@
           end else if (sit.handles(test)) begin
             sit_test = 1'b1;
             sit.setup(test);
+          end else if (filt.handles(test)) begin
+            filt_test = 1'b1;
+            filt.setup(test);
           end else if (test.len() > 7 && test.substr(0, 6) == "replay_") begin
             trace_name          = test.substr(7, test.len() - 1);
             knobs.ops[1]        = 0;
@@ -666,6 +673,7 @@
           else if (hint_test) hint.build();
           else if (cover_cases_test) cover_cases.build();
           else if (sit_test) sit.build();
+          else if (filt_test) filt.build();
           else if (trace_name != "") load_trace(trace_name);
           else for (int t = 0; t < THREADS; t++) gen_program(t, knobs.ops[t]);
           if (test == "rand_alias") begin
@@ -833,6 +841,7 @@
       if (hint_test) hint.early();
       if (cover_cases_test) cover_cases.early();
       if (sit_test) sit.early();
+      if (filt_test) filt.early();
       // A pair is dispatched once the one before it has left the ROB. The
       // pacing stops with the run, so the end-of-run sweep can fill the queues.
       case (test)
@@ -853,6 +862,7 @@
       if (hint_test) hint.sample();
       if (cover_cases_test) cover_cases.sample();
       if (sit_test) sit.sample();
+      if (filt_test) filt.sample();
       case (test)
         "flush_operands": script_flush_operands();
         "queue_full": script_queue_full();
@@ -1001,6 +1011,7 @@
       if (hint_test && !hint.finished) return 1'b0;
       if (cover_cases_test && !cover_cases.finished) return 1'b0;
       if (sit_test && !sit.finished) return 1'b0;
+      if (filt_test && !filt.finished) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1201,6 +1212,7 @@
       if (hint_test) hint.requirements();
       if (cover_cases_test) cover_cases.requirements();
       if (sit_test) sit.requirements();
+      if (filt_test) filt.requirements();
       if (probe_enable) need("probe_full_share", 4);
     endfunction
 

@@ -18,5 +18,6 @@ package nas_tb_pkg;
   `include "nas_tb_hint.svh"
   `include "nas_tb_cover.svh"
   `include "nas_tb_sit.svh"
+  `include "nas_tb_filter.svh"
 
 endpackage
