@@ -229,6 +229,7 @@
       string     why;
       nas_inst   read_store[8];
       int        read_stamp[8];
+      bit        l1_at_ack;
       t = ld.op.thread;
       r = ld.wb_req;
       if (r == null) begin
@@ -243,12 +244,29 @@
       one_store = 1'b1;
       single    = null;
       why       = "";
+      l1_at_ack = 1'b0;
       for (int k = 0; k < ld.op.bytes(); k++) begin
         bit [55:0] b;
         nas_inst   s;
-        b = ld.op.addr[55:0] + 56'(k);
-        s = last_store[t].exists(b) ? last_store[t][b] : null;
-        if (s != null && !(s.acked && s.ack_cycle < r.at)) begin
+        bit        keep;
+        string     from;
+        from = "L1";
+        b    = ld.op.addr[55:0] + 56'(k);
+        s    = last_store[t].exists(b) ? last_store[t][b] : null;
+        keep = s != null && !(s.acked && s.ack_cycle < r.at);
+
+        // Store acked in the request cycle: the byte written back picks the
+        // source. A byte that both give counts as the L1's, which is never
+        // older in coherence order than the store.
+        if (keep && s.acked && s.ack_cycle == r.at && r.status == ST_HIT &&
+            (ld.wb_data[8*k+:8] != s.op.store_byte(b) ||
+             r.data[8*b[2:0]+:8] == s.op.store_byte(b))) begin
+          keep = 1'b0;
+          if (r.data[8*b[2:0]+:8] != s.op.store_byte(b)) l1_at_ack = 1'b1;
+          from = $sformatf("L1 at the ack of store#%0d", s.serial);
+        end
+
+        if (keep) begin
           raw[8*k+:8]   = s.op.store_byte(b);
           read_store[k] = s;
           read_stamp[k] = 0;
@@ -266,7 +284,7 @@
           raw[8*k+:8]   = r.data[8*b[2:0]+:8];
           read_store[k] = null;
           read_stamp[k] = r.stamp[b[2:0]];
-          why = {why, $sformatf(" [%0d]L1", k)};
+          why = {why, $sformatf(" [%0d]%s", k, from)};
         end
       end
 
@@ -287,6 +305,7 @@
         return;
       end
       stats.bump("ref_load_checked");
+      if (l1_at_ack) stats.bump("ref_load_l1_byte_at_store_ack");
 
       // same-address order of the thread, byte by byte
       for (int k = 0; k < ld.op.bytes(); k++) begin
