@@ -49,7 +49,7 @@
       return name inside {"fp1_forward", "fp1_partial", "fp1_search_window",
                           "violations_both_threads", "walk_clear_flush", "flush_at_resolution",
                           "clear_while_waiting", "inval_older_replay", "two_thread_same_word",
-                          "train_after_epoch", "warm_data_first"};
+                          "ack_cycle_load", "train_after_epoch", "warm_data_first"};
     endfunction
 
     // =========================================================================
@@ -69,7 +69,8 @@
     endfunction
 
     function bit training_disabled();
-      return test inside {"flush_at_resolution", "inval_older_replay", "two_thread_same_word"};
+      return test inside {"flush_at_resolution", "inval_older_replay", "two_thread_same_word",
+                          "ack_cycle_load"};
     endfunction
 
     function void build();
@@ -89,6 +90,7 @@
         "clear_while_waiting":     build_clear_waiting();
         "inval_older_replay":      build_inval_replay();
         "two_thread_same_word":    build_two_thread();
+        "ack_cycle_load":          build_ack_cycle();
         "train_after_epoch":       phase = 0;
         "warm_data_first":         build_warm_data_first();
         default: fail($sformatf("no walk script for %s", test));
@@ -195,6 +197,10 @@
                            test == "train_after_epoch" && ep.variant == 0))
         rob.hold_commit[ep.op["L"].thread] = 1'b1;
       if (test == "two_thread_same_word") l1.dr_hold = ep.variant != 5;
+      if (test == "ack_cycle_load") begin
+        l1.dr_hold                              = 1'b1;
+        rob.hold_commit[1 - ep.op["L"].thread] = 1'b1;
+      end
       if (ep.test_case && test == "fp1_partial") rob.hold_commit[ep.op["L"].thread] = 1'b1;
     endfunction
 
@@ -214,7 +220,7 @@
             clear_op = regs.write(REG_CONTROL, 64'h3);
             clears++;
           end
-        "two_thread_same_word":
+        "two_thread_same_word", "ack_cycle_load":
           if (ep.seen("accept_plan") && cycle == ep.get("accept_plan")) l1.dr_hold = 1'b0;
         default: ;
       endcase
@@ -271,6 +277,7 @@
         "clear_while_waiting":     watch_clear_waiting();
         "inval_older_replay":      watch_inval_replay();
         "two_thread_same_word":    watch_two_thread();
+        "ack_cycle_load":          watch_ack_cycle();
         "warm_data_first":         watch_warm_data_first();
         default: ;
       endcase
@@ -1004,6 +1011,96 @@
     endfunction
 
     // =========================================================================
+    // Own store acknowledged in the cycle of the load's request
+    // =========================================================================
+    // Thread t runs S L to a word with training off, and the other thread a
+    // store SX to the word whose every byte differs from S's. S is held on
+    // the drain port while SX is committed behind it. S is then accepted in
+    // cycle a, SX in a+1, and L's operand is timed so that its L1 request
+    // falls from one cycle before to one after S's ack in a+2. At the ack the
+    // L1 word already holds SX, and L may return SX's bytes or S's.
+    function void build_ack_cycle();
+      for (int i = 0; i < 36; i++) begin
+        nas_episode e;
+        nas_op      own;
+        nas_op      other;
+        bit [63:0]  a;
+        int         t;
+        t = i % 2;
+        e = open_episode((i / 2) % 3 - 1);
+        a = env.line_base(1'b1, 0, 10 + i % 4) + 64'(i % 8) * 8;
+        own = put(e, "S", t, KIND_STORE, 2'd3, a, 0);
+        case ((i / 6) % 4)
+          0: void'(put(e, "L", t, KIND_LOAD, 2'd3, a, WITHHELD));
+          1: void'(put(e, "L", t, KIND_LOAD, 2'd2, a, WITHHELD));
+          2: void'(put(e, "L", t, KIND_LOAD, 2'd2, a + 64'd4, WITHHELD));
+          default: void'(put(e, "L", t, KIND_LOAD, 2'd1, a + 64'd6, WITHHELD));
+        endcase
+        other      = put(e, "SX", 1 - t, KIND_STORE, 2'd3, a, 0);
+        other.data = ~own.data;
+        close_episode(e);
+      end
+    endfunction
+
+    // A load is requested four cycles after its operand. Both holds are
+    // let go after 300 cycles, so that a stuck episode ends in its scenario
+    // count and not in the watchdog.
+    function void watch_ack_cycle();
+      int      t;
+      nas_inst sx;
+      t  = ep.op["L"].thread;
+      sx = ep.op["SX"].last_inst;
+      if (ep.stage < 2 && cycle >= ep.get("open") + 300) begin
+        l1.dr_hold             = 1'b0;
+        rob.hold_commit[1 - t] = 1'b0;
+        release_addr(ep.op["L"], cycle + 1);
+        ep.stage = 2;
+      end
+      case (ep.stage)
+        0: if (vif.l1dr_req_valid === 1'b1 && vif.l1dr_req_thread === 1'(t)) begin
+          rob.hold_commit[1 - t] = 1'b0;
+          ep.stage               = 1;
+        end
+        1: if (sx != null && sx.committed && cycle >= sx.commit_cycle + 10) begin
+          release_addr(ep.op["L"], cycle + 1);
+          ep.at["accept_plan"] = cycle + 3 - longint'(ep.variant);
+          ep.stage             = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void measure_ack_cycle();
+      nas_inst   s;
+      nas_inst   sx;
+      nas_inst   x;
+      nas_l1_req r;
+      bit [63:0] own;
+      bit [63:0] l1v;
+      s  = ep.op["S"].last_inst;
+      sx = ep.op["SX"].last_inst;
+      x  = ep.op["L"].last_inst;
+      r  = x.wb_req;
+      if (!s.acked || !sx.wrote || r == null) return;
+      count({"scenario_ack_cycle_request_after_ack_", offset_name(r.at - s.ack_cycle)});
+      if (r.at != s.ack_cycle || sx.write_cycle <= s.write_cycle || sx.write_cycle >= r.at) return;
+
+      own = 64'h0;
+      l1v = 64'h0;
+      for (int k = 0; k < x.op.bytes(); k++) begin
+        bit [55:0] b;
+        b           = x.op.addr[55:0] + 56'(k);
+        own[8*k+:8] = s.op.store_byte(b);
+        l1v[8*k+:8] = r.data[8*b[2:0]+:8];
+      end
+      if (r.status == ST_HIT && x.wb_data == extend_value(l1v, x.op.size, x.op.sign))
+        count("scenario_ack_cycle_l1_value");
+      else if (x.wb_data == extend_value(own, x.op.size, x.op.sign))
+        count("scenario_ack_cycle_store_value");
+      else count("scenario_ack_cycle_other_value");
+    endfunction
+
+    // =========================================================================
     // Store data before address with a warm prediction
     // =========================================================================
     // L is trained to wait for S. S's data comes 1 to 8 cycles before its
@@ -1225,6 +1322,7 @@
         "clear_while_waiting":     measure_clear_waiting();
         "inval_older_replay":      measure_inval_replay();
         "two_thread_same_word":    measure_two_thread();
+        "ack_cycle_load":          measure_ack_cycle();
         "train_after_epoch":       measure_epoch();
         "warm_data_first":         measure_warm_data_first();
         default: ;
@@ -1286,6 +1384,14 @@
               fail($sformatf("CNT_COH_REPLAY is %0d, below the %0d re-executions the episodes needed",
                              post_op.rdata, coh_needed));
           end
+        end
+        "ack_cycle_load": begin
+          $display("ACKCYCLE loads requested in the cycle of their own store's ack, after the other thread's drain: %0d, L1 value %0d, store value %0d",
+                   stats.get("scenario_ack_cycle_request_after_ack_0"),
+                   stats.get("scenario_ack_cycle_l1_value"),
+                   stats.get("scenario_ack_cycle_store_value"));
+          env.need("scenario_ack_cycle_l1_value", 1);
+          env.need("ref_load_l1_byte_at_store_ack", 1);
         end
         "train_after_epoch": begin
           env.need("scenario_epoch_other_thread_own_bit_only", 3);
