@@ -184,7 +184,7 @@
           nas_inst s;
           s = rob.sq_hist[e][i];
           if (s.op.thread != u || !s.data_sent || s.data_cycle >= ld.wb_cycle) continue;
-          if (s.acked && s.ack_cycle < at) continue;
+          if (s.wrote && s.write_cycle < at) continue;
           if (s.op.covers(b) && s.op.store_byte(b) == v) return s;
         end
       return null;
