@@ -1082,6 +1082,9 @@
       x  = ep.op["L"].last_inst;
       r  = x.wb_req;
       if (!s.acked || !sx.wrote || r == null) return;
+      if (ep.seen("L.req"))
+        count({"scenario_ack_cycle_first_request_after_ack_",
+               offset_name(ep.get("L.req") - s.ack_cycle)});
       count({"scenario_ack_cycle_request_after_ack_", offset_name(r.at - s.ack_cycle)});
       if (r.at != s.ack_cycle || sx.write_cycle <= s.write_cycle || sx.write_cycle >= r.at) return;
 
