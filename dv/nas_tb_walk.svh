@@ -198,7 +198,7 @@
         rob.hold_commit[ep.op["L"].thread] = 1'b1;
       if (test == "two_thread_same_word") l1.dr_hold = ep.variant != 5;
       if (test == "ack_cycle_load") begin
-        l1.dr_hold                              = 1'b1;
+        l1.dr_hold                             = 1'b1;
         rob.hold_commit[1 - ep.op["L"].thread] = 1'b1;
       end
       if (ep.test_case && test == "fp1_partial") rob.hold_commit[ep.op["L"].thread] = 1'b1;
@@ -1016,9 +1016,9 @@
     // Thread t runs S L to a word with training off, and the other thread a
     // store SX to the word whose every byte differs from S's. S is held on
     // the drain port while SX is committed behind it. S is then accepted in
-    // cycle a, SX in a+1, and L's operand is timed so that its L1 request
-    // falls from one cycle before to one after S's ack in a+2. At the ack the
-    // L1 word already holds SX, and L may return SX's bytes or S's.
+    // cycle a, SX in a+1, and L's operand is timed so that its first L1
+    // request falls from one cycle before to one after S's ack in a+2. At the
+    // ack the L1 word already holds SX, and L may return SX's bytes or S's.
     function void build_ack_cycle();
       for (int i = 0; i < 36; i++) begin
         nas_episode e;
