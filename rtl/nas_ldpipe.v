@@ -46,6 +46,7 @@ module nas_ldpipe (
     sq_sit_tag_c2,
     sq_sit_mask_c2,
     sq_sit_ptag_c2,
+    sq_sit_floor_c2,
     sq_search_ptr,
     amo_lq_lr,
     amo_fp_atomic_c2,
@@ -151,12 +152,14 @@ module nas_ldpipe (
   input  wire [FILTER_CNT_W-1:0]             sq_filt_cnt_c2;
   input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
 
-  // store index table ways of the load's bucket, younger at lower positions
+  // store index table ways of the load's bucket, younger at lower positions,
+  // and the floor of the load's thread
   input  wire [SIT_WAYS-1:0]                 sq_sit_valid_c2;
   input  wire [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
   input  wire [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
   input  wire [SIT_WAYS*MASK_W-1:0]          sq_sit_mask_c2;
   input  wire [SIT_WAYS*SIT_PTAG_W-1:0]      sq_sit_ptag_c2;
+  input  wire                                sq_sit_floor_c2;
 
   // LR entries and an SC or AMO read through the FP
   input  wire [LQ_ENTRIES-1:0]               amo_lq_lr;
@@ -514,12 +517,22 @@ module nas_ldpipe (
   // ways is older than every way, so a forwarding store that is a way hides
   // them, unless a way between it and the load writes one of the load's
   // bytes. The ways are in age order, so those lie at lower positions.
+  //
+  // With the floor clear every resolved, undrained plain store of the thread
+  // is a way, and a counted store entered the table before it was counted. A
+  // load whose bucket holds no older way of its partial tag and bytes then
+  // has no counted plain store on its bytes, so with no SC or AMO of the
+  // thread in the SQ it need not wait. Ways and floor come from the c1 read.
+  // They are the same at both compares of a walk, so the rule is decided at
+  // the FP compare.
   wire [TAG_W-1:0]                           c2_tail_last;
   wire [TAG_W-1:0]                           c2_search_last;
   wire                                       c2_none_between;
   reg  [SIT_WAYS-1:0]                        c2_way_fwd;
   reg  [SIT_WAYS-1:0]                        c2_way_clear;
   wire                                       c2_way_exempt;
+  wire                                       c2_forward_exempt;
+  wire                                       c2_bucket_exempt;
 
   assign c2_tail_last    = c2_store_tail_q - {{(TAG_W - 1) {1'b0}}, 1'b1};
   assign c2_search_last  = c2_search_ptr - {{(TAG_W - 1) {1'b0}}, 1'b1};
@@ -539,12 +552,15 @@ module nas_ldpipe (
     end
   end
 
-  assign c2_way_exempt = |(c2_way_fwd & c2_way_clear) && !amo_thread_atomic[c2_thread_q];
+  assign c2_way_exempt    = |(c2_way_fwd & c2_way_clear) && !amo_thread_atomic[c2_thread_q];
+  assign c2_bucket_exempt = !(|c2_way_writes) && !sq_sit_floor_c2 &&
+                            !amo_thread_atomic[c2_thread_q];
 
-  assign c2_filter_exempt = c2_full_forward &&
-                            (!sq_fp_searched_c2 || c2_none_between ||
-                             (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}) ||
-                             c2_way_exempt);
+  assign c2_forward_exempt = c2_full_forward &&
+                             (!sq_fp_searched_c2 || c2_none_between ||
+                              (c2_filter_count == {{(FILTER_CNT_W - 1) {1'b0}}, 1'b1}) ||
+                              c2_way_exempt);
+  assign c2_filter_exempt  = c2_forward_exempt || c2_bucket_exempt;
 
   assign c2_filter_wait = !c2_trap_q && c2_filter_hit && c2_stores_left && !c2_filter_exempt;
 
@@ -706,9 +722,10 @@ module nas_ldpipe (
   assign c3_miss  = l1ld_resp_valid && (l1ld_resp_status == LD_RESP_MISS);
 
   // A walking load takes its outcome from the FP1 compare in c2. Only a
-  // forward from FP1 lifts a filter wait.
+  // forward from FP1 lifts a filter wait, because the write into c4 follows
+  // the FP compare, and a wait lifted without a forward would write nothing.
   assign c3_partial      = c3_partial_q || (c2_walk_q && c2_partial);
-  assign c3_filter_wait  = c3_filter_wait_q && !(c2_walk_q && c2_filter_exempt);
+  assign c3_filter_wait  = c3_filter_wait_q && !(c2_walk_q && c2_forward_exempt);
   assign c3_full_forward = c3_full_forward_q || (c2_walk_q && c2_full_forward);
 
   assign c3_waits = c3_trap_q || c3_partial || c3_filter_wait;

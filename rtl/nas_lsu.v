@@ -368,6 +368,7 @@ module nas_lsu (
   wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]    sq_sit_tag_c2;
   wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]   sq_sit_mask_c2;
   wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
+  wire [LD_PIPES-1:0]                   sq_sit_floor_c2;
   wire [NAS_THREADS*TAG_W-1:0]          sq_search_ptr;
   wire                                  sq_rsearch_valid;
   wire [TID_W-1:0]                      sq_rsearch_thread;
@@ -723,6 +724,7 @@ module nas_lsu (
           .sq_sit_tag_c2         (sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]),
           .sq_sit_mask_c2        (sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]),
           .sq_sit_ptag_c2        (sq_sit_ptag_c2[pipe*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W]),
+          .sq_sit_floor_c2       (sq_sit_floor_c2[pipe]),
           .sq_search_ptr         (sq_search_ptr),
           .amo_lq_lr             (amo_lq_lr),
           .amo_fp_atomic_c2      (amo_fp_atomic_c2[pipe]),
@@ -845,6 +847,7 @@ module nas_lsu (
       .sq_sit_tag_c2         (sq_sit_tag_c2),
       .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_sit_ptag_c2        (sq_sit_ptag_c2),
+      .sq_sit_floor_c2       (sq_sit_floor_c2),
       .sq_search_ptr         (sq_search_ptr),
       .sq_rsearch_valid      (sq_rsearch_valid),
       .sq_rsearch_thread     (sq_rsearch_thread),

@@ -72,6 +72,7 @@ module nas_sq (
     sq_sit_tag_c2,
     sq_sit_mask_c2,
     sq_sit_ptag_c2,
+    sq_sit_floor_c2,
     sq_search_ptr,
     sq_rsearch_valid,
     sq_rsearch_thread,
@@ -198,6 +199,7 @@ module nas_sq (
   output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]  sq_sit_tag_c2;
   output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0] sq_sit_mask_c2;
   output wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
+  output wire [LD_PIPES-1:0]                 sq_sit_floor_c2;
 
   // searches
   output wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
@@ -786,6 +788,7 @@ module nas_sq (
       .sq_sit_tag_c2        (sq_sit_tag_c2),
       .sq_sit_mask_c2       (sq_sit_mask_c2),
       .sq_sit_ptag_c2       (sq_sit_ptag_c2),
+      .sq_sit_floor_c2      (sq_sit_floor_c2),
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),

@@ -31,6 +31,7 @@ module nas_sq_sit (
     sq_sit_tag_c2,
     sq_sit_mask_c2,
     sq_sit_ptag_c2,
+    sq_sit_floor_c2,
     sit_way_valid,
     sit_way_idx,
     sit_way_tag,
@@ -94,6 +95,7 @@ module nas_sq_sit (
   output wire [LD_PIPES*SIT_WAYS*TAG_W-1:0]      sq_sit_tag_c2;
   output wire [LD_PIPES*SIT_WAYS*MASK_W-1:0]     sq_sit_mask_c2;
   output wire [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
+  output wire [LD_PIPES-1:0]                     sq_sit_floor_c2;
 
   // table state for the bound checkers
   output wire [SLOTS-1:0]                        sit_way_valid;
@@ -416,13 +418,16 @@ module nas_sq_sit (
   // Read ports
   // ===========================================================================
   // Read in c1 beside the filter. The registers hold while the pipe reads
-  // nothing, so a walking load keeps its ways for the second compare.
+  // nothing, so a walking load keeps its ways for the second compare. The
+  // thread's floor is taken in the same cycle as the ways, so a load judges
+  // ways and floor of one table state.
   genvar pipe;
   generate
     for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_read
       wire [FILTER_IDX_W-1:0]        filter_bucket_c1;
       wire [SET_W-1:0]               set_c1;
       reg  [SIT_WAYS-1:0]            valid_c2_q;
+      reg                            floor_c2_q;
       reg  [SIT_WAYS*SQ_IDX_W-1:0]   idx_c2_q;
       reg  [SIT_WAYS*TAG_W-1:0]      tag_c2_q;
       reg  [SIT_WAYS*MASK_W-1:0]     mask_c2_q;
@@ -438,8 +443,10 @@ module nas_sq_sit (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_c2_q <= {SIT_WAYS{1'b0}};
+          floor_c2_q <= 1'b0;
         end else if (ldp_filt_rd_c1[pipe]) begin
           valid_c2_q <= way_valid_q[set_c1*SIT_WAYS+:SIT_WAYS];
+          floor_c2_q <= floor_valid_q[ldp_filt_thread_c1[pipe*TID_W+:TID_W]];
         end
       end
 
@@ -457,6 +464,7 @@ module nas_sq_sit (
       assign sq_sit_tag_c2[pipe*SIT_WAYS*TAG_W+:SIT_WAYS*TAG_W]            = tag_c2_q;
       assign sq_sit_mask_c2[pipe*SIT_WAYS*MASK_W+:SIT_WAYS*MASK_W]         = mask_c2_q;
       assign sq_sit_ptag_c2[pipe*SIT_WAYS*SIT_PTAG_W+:SIT_WAYS*SIT_PTAG_W] = ptag_c2_q;
+      assign sq_sit_floor_c2[pipe]                                         = floor_c2_q;
     end
   endgenerate
 

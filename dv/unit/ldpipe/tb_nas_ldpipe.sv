@@ -100,12 +100,14 @@ module tb_nas_ldpipe;
   wire  [TID_W-1:0]                  ldp_wait_hint_thread_c4;
   wire  [DIST_W-1:0]                 ldp_wait_hint_dist_c4;
 
-  // store index table ways of the load in c2, held over its walk
+  // store index table ways and thread floor of the load in c2, held over
+  // its walk
   logic [SIT_WAYS-1:0]               sq_sit_valid_c2;
   logic [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2;
   logic [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2;
   logic [SIT_WAYS*MASK_W-1:0]        sq_sit_mask_c2;
   logic [SIT_WAYS*SIT_PTAG_W-1:0]    sq_sit_ptag_c2;
+  logic                              sq_sit_floor_c2;
 
   nas_ldpipe #(
       .PIPE_ID(PIPE)
@@ -153,6 +155,7 @@ module tb_nas_ldpipe;
       .sq_sit_tag_c2         (sq_sit_tag_c2),
       .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_sit_ptag_c2        (sq_sit_ptag_c2),
+      .sq_sit_floor_c2       (sq_sit_floor_c2),
       .sq_search_ptr         (sq_search_ptr),
       .amo_lq_lr             (amo_lq_lr),
       .amo_fp_atomic_c2      (amo_fp_atomic_c2),
@@ -226,7 +229,6 @@ module tb_nas_ldpipe;
     sq_fp_completed_c2 = '0;
     sq_fp_searched_c2  = '0;
     amo_fp_atomic_c2   = '0;
-    amo_thread_atomic  = '0;
     for (int e = 0; e < SQ_ENTRIES; e++) begin
       if (ldp_fp_c2[e]) begin
         sq_fp_valid_c2     |= sq_v[e];
@@ -281,6 +283,7 @@ module tb_nas_ldpipe;
     bit [TAG_W-1:0]       way_tag  [SIT_WAYS];
     bit [MASK_W-1:0]      way_mask [SIT_WAYS];
     bit [SIT_PTAG_W-1:0]  way_ptag [SIT_WAYS];
+    bit                   floor;
     bit [SQ_ENTRIES-1:0]  walk_fp;
     bit                   cand;
     bit [TAG_W-1:0]       cand_tag;
@@ -331,6 +334,7 @@ module tb_nas_ldpipe;
   string ways_text;
   int cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out;
   int cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked;
+  int cnt_bucket_exempt, cnt_bucket_floor, cnt_bucket_atomic, cnt_walk_bucket;
   int cnt_hint, cnt_hint_held_fp, cnt_hint_held_fp1, cnt_hint_walk, cnt_hint_kill;
 
   // ===========================================================================
@@ -436,6 +440,17 @@ module tb_nas_ldpipe;
     return f >= 0 && !ways_between(r, f, 1'b0);
   endfunction
 
+  // no way older than the load writes its bytes, the floor is clear and the
+  // thread has no SC or AMO in the SQ
+  function automatic bit bucket_clear_ref(ld_rec_t r);
+    for (int w = 0; w < SIT_WAYS; w++) if (way_writes(r, w)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit bucket_exempt_ref(ld_rec_t r);
+    return bucket_clear_ref(r) && !r.floor && !amo_thread_atomic[r.thr];
+  endfunction
+
   task automatic count_way_exempt(ld_rec_t r, int e, bit [TAG_W-1:0] tag, bit as_way);
     int f;
     f = way_of(r, e, tag);
@@ -478,6 +493,7 @@ module tb_nas_ldpipe;
         default: r.way_mask[w] = ~r.mask & MASK_W'($urandom);
       endcase
     end
+    r.floor = ($urandom_range(99) < 25);
   endtask
 
   task automatic drive_ways(ld_rec_t r, bit any);
@@ -488,6 +504,7 @@ module tb_nas_ldpipe;
       sq_sit_mask_c2[w*MASK_W+:MASK_W]           = any ? r.way_mask[w] : '0;
       sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W]   = any ? r.way_ptag[w] : '0;
     end
+    sq_sit_floor_c2 = any && r.floor;
   endtask
 
   // ===========================================================================
@@ -623,6 +640,9 @@ module tb_nas_ldpipe;
         end
       end
     end
+
+    // an SC or AMO of each thread in the SQ
+    for (int t = 0; t < NAS_THREADS; t++) amo_thread_atomic[t] = ($urandom_range(99) < 15);
 
     // filter, head and search pointer
     case ($urandom_range(3))
@@ -792,14 +812,24 @@ module tb_nas_ldpipe;
     sptr        = sq_search_ptr[c2r.thr*TAG_W+:TAG_W];
     stores_left = tag_older_ref(head, c2r.tail);
     between     = ftag != c2r.tail - 1'b1 && tag_older_ref(ftag, sptr - 1'b1);
-    as_way      = c2r.v && !c2r.trap && c2r.fp != 0 && way_exempt_ref(c2r, $clog2(c2r.fp), ftag);
-    exempt      = n3.full && (!sq_fp_searched_c2 || !between || sq_filt_cnt_c2 == 1 || as_way);
+    as_way      = c2r.v && !c2r.trap && c2r.fp != 0 && way_exempt_ref(c2r, $clog2(c2r.fp), ftag) &&
+                  !amo_thread_atomic[c2r.thr];
+    exempt      = (n3.full && (!sq_fp_searched_c2 || !between || sq_filt_cnt_c2 == 1 || as_way)) ||
+                  bucket_exempt_ref(c2r);
     n3.fwait    = !c2r.trap && sq_filt_cnt_c2 != 0 && stores_left && !exempt;
     if (exp && n3.full && sq_filt_cnt_c2 != 0 && stores_left) begin
       if (!sq_fp_searched_c2) cnt_exempt_unsearched++;
       else if (!between) cnt_exempt_none_between++;
       else if (sq_filt_cnt_c2 == 1) cnt_exempt_single++;
       else count_way_exempt(c2r, $clog2(c2r.fp), ftag, as_way);
+    end
+    // a load that takes no bytes from a store, exempt by its bucket or held
+    // by the floor or an SC or AMO
+    if (exp && !c2r.trap && !n3.full && sq_filt_cnt_c2 != 0 && stores_left && bucket_clear_ref(c2r)) begin
+      if (bucket_exempt_ref(c2r)) cnt_bucket_exempt++;
+      else if (c2r.floor) cnt_bucket_floor++;
+      else cnt_bucket_atomic++;
+      if (bucket_exempt_ref(c2r) && n3.walk) cnt_walk_bucket++;
     end
 
     // Second candidate by address, the youngest way that writes the load's
@@ -878,7 +908,9 @@ module tb_nas_ldpipe;
       if (!killed_ref(wkr.thr, wkr.rob) && match && overlap && sq_atom[e]) cnt_walk_atomic++;
       between   = sq_tg[e] != wkr.tail - 1'b1 &&
                   tag_older_ref(sq_tg[e], sq_search_ptr[wkr.thr*TAG_W+:TAG_W] - 1'b1);
-      w_as_way  = way_exempt_ref(wkr, e, sq_tg[e]);
+      w_as_way  = way_exempt_ref(wkr, e, sq_tg[e]) && !amo_thread_atomic[wkr.thr];
+      // the bucket rule is decided at the FP compare, so only a forward
+      // lifts a filter wait here
       w_exempt  = w_full && (!sq_fp_searched_c2 || !between || wkr.fcnt == 1 || w_as_way);
       if (!killed_ref(wkr.thr, wkr.rob) && w_full && wkr.fcnt != 0 &&
           tag_older_ref(alloc_sq_head_tag[wkr.thr*TAG_W+:TAG_W], wkr.tail) &&
@@ -1104,12 +1136,16 @@ module tb_nas_ldpipe;
              ways_text, cnt_cand_fwd, cnt_cand_stale, cnt_cand_over_fp1, cnt_ptag_ruled_out);
     $display("way exemptions %0d (ways writing other bytes between %0d), refused by a way between %0d",
              cnt_way_exempt, cnt_way_exempt_between, cnt_way_blocked);
+    $display("bucket exemptions %0d (of walking loads %0d), refused by the floor %0d, by an SC or AMO %0d",
+             cnt_bucket_exempt, cnt_walk_bucket, cnt_bucket_floor, cnt_bucket_atomic);
     $display("wait hints %0d (walking loads %0d, killed in c4 %0d), held as FP %0d, as FP1 %0d",
              cnt_hint, cnt_hint_walk, cnt_hint_kill, cnt_hint_held_fp, cnt_hint_held_fp1);
     for (int w = 0; w < SIT_WAYS; w++) check($sformatf("candidate way %0d not reached", w), cnt_cand_way[w] > 0);
     check("table case not reached", cnt_cand_fwd > 0 && cnt_cand_stale > 0 && cnt_cand_over_fp1 > 0 &&
           cnt_ptag_ruled_out > 0 && cnt_way_exempt > 0 && cnt_way_exempt_between > 0 &&
           cnt_way_blocked > 0);
+    check("bucket exemption case not reached", cnt_bucket_exempt > 0 && cnt_walk_bucket > 0 &&
+          cnt_bucket_floor > 0 && cnt_bucket_atomic > 0);
     check("wait hint case not reached", cnt_hint > 0 && cnt_hint_walk > 0 && cnt_hint_kill > 0 &&
           cnt_hint_held_fp > 0 && cnt_hint_held_fp1 > 0);
 

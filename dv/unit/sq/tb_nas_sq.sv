@@ -91,6 +91,7 @@ module tb_nas_sq;
   wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]  sq_sit_tag_c2;
   wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0] sq_sit_mask_c2;
   wire  [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
+  wire  [LD_PIPES-1:0]                 sq_sit_floor_c2;
   logic [NAS_THREADS*TAG_W-1:0]        alloc_sq_head_tag;
   wire  [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
   wire                                 sq_rsearch_valid;
@@ -197,6 +198,7 @@ module tb_nas_sq;
       .sq_sit_tag_c2         (sq_sit_tag_c2),
       .sq_sit_mask_c2        (sq_sit_mask_c2),
       .sq_sit_ptag_c2        (sq_sit_ptag_c2),
+      .sq_sit_floor_c2       (sq_sit_floor_c2),
       .sq_search_ptr         (sq_search_ptr),
       .sq_rsearch_valid      (sq_rsearch_valid),
       .sq_rsearch_thread     (sq_rsearch_thread),

@@ -46,6 +46,7 @@ module tb_nas_sq_sit;
   wire  [LD_PIPES*SIT_WAYS*TAG_W-1:0]      sq_sit_tag_c2;
   wire  [LD_PIPES*SIT_WAYS*MASK_W-1:0]     sq_sit_mask_c2;
   wire  [LD_PIPES*SIT_WAYS*SIT_PTAG_W-1:0] sq_sit_ptag_c2;
+  wire  [LD_PIPES-1:0]                     sq_sit_floor_c2;
   wire  [SLOTS-1:0]                        sit_way_valid;
   wire  [SLOTS*SQ_IDX_W-1:0]               sit_way_idx;
   wire  [SLOTS*TAG_W-1:0]                  sit_way_tag;
@@ -83,6 +84,7 @@ module tb_nas_sq_sit;
       .sq_sit_tag_c2        (sq_sit_tag_c2),
       .sq_sit_mask_c2       (sq_sit_mask_c2),
       .sq_sit_ptag_c2       (sq_sit_ptag_c2),
+      .sq_sit_floor_c2      (sq_sit_floor_c2),
       .sit_way_valid        (sit_way_valid),
       .sit_way_idx          (sit_way_idx),
       .sit_way_tag          (sit_way_tag),
@@ -147,7 +149,7 @@ module tb_nas_sq_sit;
 
   // counts of the run
   int n_alloc, n_update, n_free, n_flush, n_kill, n_b2b, n_flush_update, n_reuse;
-  int n_wrap, n_reads, n_read_hits, n_out_of_order, n_full_seen;
+  int n_wrap, n_reads, n_read_hits, n_read_floors, n_out_of_order, n_full_seen;
   int n_insert[SIT_WAYS];
   int n_evict, n_refuse_order, n_refuse_floor, n_floor_pass, n_floor_drop;
   int n_ptag_mixed;
@@ -224,6 +226,7 @@ module tb_nas_sq_sit;
 
   way_t m_way      [SETS][SIT_WAYS];
   way_t m_read     [LD_PIPES][SIT_WAYS];
+  bit   m_read_floor [LD_PIPES];
   bit   m_floor_valid[NAS_THREADS];
   int   m_floor_seq  [NAS_THREADS];
   int   m_tail       [NAS_THREADS];
@@ -251,6 +254,7 @@ module tb_nas_sq_sit;
   logic [SIT_PTAG_W-1:0] in_upd_ptag;
   bit                    in_read [LD_PIPES];
   int                    in_read_set[LD_PIPES];
+  int                    in_read_thread[LD_PIPES];
 
   task automatic model_reset();
     way_t empty;
@@ -264,6 +268,7 @@ module tb_nas_sq_sit;
     end
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = empty;
+      m_read_floor[pipe] = 1'b0;
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
       m_floor_valid[t] = 1'b0;
@@ -292,6 +297,8 @@ module tb_nas_sq_sit;
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       if (in_read[pipe]) begin
         for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = m_way[in_read_set[pipe]][w];
+        m_read_floor[pipe] = m_floor_valid[in_read_thread[pipe]];
+        if (m_read_floor[pipe]) n_read_floors++;
       end
     end
 
@@ -417,6 +424,10 @@ module tb_nas_sq_sit;
       end
     end
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      // the floor of the read thread, taken with the ways
+      if (sq_sit_floor_c2[pipe] !== m_read_floor[pipe]) begin
+        fail($sformatf("pipe %0d read floor %b, model %b", pipe, sq_sit_floor_c2[pipe], m_read_floor[pipe]));
+      end
       for (int w = 0; w < SIT_WAYS; w++) begin
         int   port;
         way_t way;
@@ -694,8 +705,9 @@ module tb_nas_sq_sit;
     ldp_filt_rd_c1[pipe]                            = 1'b1;
     ldp_filt_thread_c1[pipe*TID_W+:TID_W]           = TID_W'(thread);
     ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W] = word;
-    in_read[pipe]     = 1'b1;
-    in_read_set[pipe] = set_of(thread, word);
+    in_read[pipe]        = 1'b1;
+    in_read_set[pipe]    = set_of(thread, word);
+    in_read_thread[pipe] = thread;
     n_reads++;
   endtask
 
@@ -1162,6 +1174,7 @@ module tb_nas_sq_sit;
         need("refusals by order", n_refuse_order, 2);
         if (test_name != "evict") need("entries past the floor", n_floor_pass, 5);
         if (test_name == "random") need("refusals by the floor", n_refuse_floor, 5);
+        if (test_name == "random") need("reads with the floor set", n_read_floors, 5);
       end
       "flush": need("stores flushed in the update stage", n_flush_update, 5);
       "reuse": need("entries reused", n_reuse, 50);
@@ -1260,7 +1273,7 @@ module tb_nas_sq_sit;
              n_insert[0], n_insert[1], n_insert[2], n_insert[3], n_evict, n_refuse_order, n_refuse_floor);
     $display("entries past the floor %0d, floors dropped %0d, buckets found full %0d, buckets with two partial tags %0d",
              n_floor_pass, n_floor_drop, n_full_seen, n_ptag_mixed);
-    $display("reads %0d with %0d valid ways", n_reads, n_read_hits);
+    $display("reads %0d with %0d valid ways, %0d with the floor set", n_reads, n_read_hits, n_read_floors);
     if (errors == 0 && n_update > 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
     $finish;
