@@ -21,7 +21,6 @@ module nas_ldpipe_cov (
     c2_trap_q,
     c2_filter_hit,
     c2_filter_count,
-    c2_filter_exempt,
     c2_stores_left,
     sq_fp_searched_c2,
     amo_fp_atomic_c2,
@@ -45,6 +44,7 @@ module nas_ldpipe_cov (
     c2_way_writes,
     c2_way_fwd,
     c2_way_exempt,
+    c2_bucket_exempt,
     c2_none_between,
     c2_hint_any,
     c2_cand_pick,
@@ -80,7 +80,6 @@ module nas_ldpipe_cov (
   input logic                               c2_trap_q;
   input logic                               c2_filter_hit;
   input logic [FILTER_CNT_W-1:0]            c2_filter_count;
-  input logic                               c2_filter_exempt;
   input logic                               c2_stores_left;
   input logic                               sq_fp_searched_c2;
   input logic                               amo_fp_atomic_c2;
@@ -104,6 +103,7 @@ module nas_ldpipe_cov (
   input logic [SIT_WAYS-1:0]                c2_way_writes;
   input logic [SIT_WAYS-1:0]                c2_way_fwd;
   input logic                               c2_way_exempt;
+  input logic                               c2_bucket_exempt;
   input logic                               c2_none_between;
   input logic                               c2_hint_any;
   input logic [SIT_WAYS-1:0]                c2_cand_pick;
@@ -157,7 +157,7 @@ module nas_ldpipe_cov (
   c_filter_wait : cover property (@(posedge clk) disable iff (!rst_n)
       ldp_res_valid_c3 && (ldp_res_kind_c3 == RES_WAIT_DRAIN));
   c_filter_wait_after_walk : cover property (@(posedge clk) disable iff (!rst_n)
-      c2_walk_q && c2_pass && c3_filter_wait_q && !c2_filter_exempt);
+      c2_walk_q && c2_pass && c3_filter_wait);
   c_filter_exempt_unsearched : cover property (@(posedge clk) disable iff (!rst_n)
       filter_case && c2_full_forward && !sq_fp_searched_c2);
   c_filter_exempt_count_one : cover property (@(posedge clk) disable iff (!rst_n)
@@ -165,7 +165,7 @@ module nas_ldpipe_cov (
   c_filter_no_exempt_count_two : cover property (@(posedge clk) disable iff (!rst_n)
       filter_case && c2_full_forward && sq_fp_searched_c2 && (c2_filter_count > 1));
   c_filter_exempt_fp1 : cover property (@(posedge clk) disable iff (!rst_n)
-      c2_walk_q && c2_pass && c3_filter_wait_q && c2_filter_exempt);
+      c2_walk_q && c2_pass && c3_filter_wait_q && !c3_filter_wait);
 
   // ===========================================================================
   // Second candidate by address and the way exemption
@@ -233,6 +233,12 @@ module nas_ldpipe_cov (
   c_filter_exempt_way_between : cover property (@(posedge clk) disable iff (!rst_n)
       c2_pass && !c2_walk_go && c2_filter_hit && c2_stores_left && c2_full_forward &&
       c2_way_exempt && way_between_other_bytes);
+
+  // A load that takes no bytes from a store, exempt because no way of its
+  // bucket writes its bytes
+  c_filter_exempt_bucket : cover property (@(posedge clk) disable iff (!rst_n)
+      c2_first && !c2_trap_q && c2_filter_hit && c2_stores_left && !c2_full_forward &&
+      c2_bucket_exempt);
 
   // ===========================================================================
   // Wait hint

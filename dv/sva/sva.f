@@ -10,6 +10,7 @@ dv/sva/nas_amo_resv_sva.sv
 dv/sva/nas_amo_fence_sva.sv
 dv/sva/nas_amo_hold_sva.sv
 dv/sva/nas_lsu_sva.sv
+dv/sva/nas_lsu_bucket_sva.sv
 dv/sva/nas_lsu_cov.sv
 dv/sva/nas_ldpipe_cov.sv
 dv/sva/nas_ldpipe_ag_cov.sv
