@@ -510,7 +510,8 @@ their ordering check, but have not drained, may write its word. The block
 counts such stores per filter bucket (128 buckets per thread). The load then
 writes nothing back, waits until those stores have drained, and executes
 again. A load that took all its bytes from a store, in either comparison
-slot, does not wait in the following cases:
+slot, does not wait in cases 1 to 4 below, and a load that took none of its
+bytes from a store does not wait in case 5:
 
 1. No store after that store had finished its ordering check at the load's
    select.
@@ -520,6 +521,15 @@ slot, does not wait in the following cases:
    the bucket that lies between it and the load has the load's partial tag
    and writes one of the load's bytes, and the thread has no SC or AMO in
    the SQ.
+5. No store held by the load's table bucket that is older than the load has
+   the load's partial tag and writes one of the load's bytes, every store of
+   the thread that the table dropped or left out has drained, and the thread
+   has no SC or AMO in the SQ.
+
+Case 5 is judged on the table as it stands at the load's select. A dropped
+or left-out store counts there until the cycle after its drain ack, and one
+that a flush removed counts until the store of its thread that takes its
+place in program order has drained.
 
 A load that waits for the filter names the youngest store of its table bucket
 that is older than the load, has the load's partial tag, writes one of its
@@ -538,7 +548,7 @@ Each load pipe makes at most one store-queue address comparison per cycle,
 in either slot. The table's partial-tag matches are not store-queue address
 comparisons. A load's partial tag is matched against the up to four stores
 of its table bucket, and the matches choose the second compared store, the
-stores that count for case 4 above and the hint. They never decide a
+stores that count for cases 4 and 5 above and the hint. They never decide a
 forward, and ``ldp_sq_cmp_event``, ``CNT_SQ_CMP0`` and ``CNT_SQ_CMP1`` do
 not count them.
 

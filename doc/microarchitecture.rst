@@ -236,11 +236,13 @@ bucket, which the bound checker asserts in every test. The floor is per
 thread, so a store that resolves after a younger store of another bucket was
 evicted can be refused although it is among the four youngest of its own
 bucket. The table then misses that store, which costs a forward or an
-exemption and never a value.
+exemption and never a value. While the floor of a thread is set, no load of
+the thread is exempt by the bucket rule of Section 6.
 
 Each load pipe reads the four ways of its bucket in c1 with the filter read
-(``ldp_filt_*_c1``) and registers them (``sq_sit_*_c2``). The registers hold
-while the pipe reads nothing, so a walking load keeps its ways for the
+(``ldp_filt_*_c1``) and registers them (``sq_sit_*_c2``), together with the
+floor of the load's thread (``sq_sit_floor_c2``). The registers hold while
+the pipe reads nothing, so a walking load keeps its ways and floor for the
 second compare. In c2 each way is judged against the load: valid, older than
 the load by its store tail, the load's partial tag, a mask that shares a
 byte with the load's, and whether it names the FP or FP1 entry. These are at
@@ -603,8 +605,9 @@ Signal                        Meaning
 ``sq_filt_cnt_c2[p]``         Filter count of the bucket read in c1
 ``sq_sit_*_c2[p]``            Valid, SQ index, tag, byte mask and partial
                               tag of the four ways of the store index
-                              table's bucket read in c1, held while the pipe
-                              reads nothing
+                              table's bucket read in c1, and the floor of
+                              the load's thread (``sq_sit_floor_c2[p]``),
+                              held while the pipe reads nothing
 ``sq_search_ptr[t]``          Tag of the next store of thread ``t`` to be
                               pre-commit searched
 ``sq_rsearch_*``              Resolution search (thread, tag, word address,
@@ -868,20 +871,62 @@ drains. A load that forwarded from that store by the way rule would then
 commit a value older than the SC's. The way exemption is therefore not used
 while the load's thread has an SC or AMO in the SQ (``amo_thread_atomic``,
 registered from the SQ's valid and atomic flags, long before a younger load
-reaches c2). The other exemptions need no such term, because a store between
-the forwarding store and the load that is searched is also counted in the
-load's bucket. The bound checker asserts for every exempt load that no SC or
-AMO of its thread that writes one of the load's bytes, and has been searched
-or performed, lies between its forwarding store and itself.
+reaches c2). The exemptions by search pointer and count need no such term,
+because a store between the forwarding store and the load that is searched
+is also counted in the load's bucket. The bound checker asserts for every
+exempt load that no SC or AMO of its thread that writes one of the load's
+bytes, and has been searched or performed, lies between its forwarding store
+and itself.
 
 The second compare of a walk uses the ways and the filter count read at the
 FP compare.
 
-Each thread has 128 buckets. With 32 buckets and a window of 12 searched
-stores, a load stream with one store in five (``fairness_store_miss`` of
-``make test``) committed 0.605 loads per cycle, because most loads met a count
-left by an unrelated store and waited for the drain. 128 buckets gave 1.133
-and 256 gave 1.303 in the same run. 128 was kept for area.
+A load is also exempt, whatever its compares found, when no valid way of the
+bucket it read in c1 that is older than the load by its store tail has the
+load's partial tag and writes one of its bytes, the floor of its thread is
+clear, and the thread has no SC or AMO in the SQ. A load that forwards from a
+store fails the first condition, because with the floor clear that store is
+a way, so this bucket rule exempts only loads that take the L1 value. It is
+safe for the following reasons:
+
+1. Every store counted in the filter was written into the table before it
+   was counted (rule 3 above). A trapped store is never searched or counted.
+2. A plain store leaves the ways by its drain ack, by a flush that removes
+   it, or by an eviction. An eviction or a refusal sets the floor, which is
+   dropped only once the drain has passed the youngest store that set it.
+3. The floor is read in the same cycle as the ways.
+
+With the floor clear, every counted plain store of the thread that is older
+than the load and has not drained is therefore a way of its bucket, and one
+that writes a byte of the load's word has the load's partial tag. A store
+that a flush removes is younger than every load the flush leaves. SC and AMO
+are never ways and are ruled out by the atomic term, as for the way
+exemption. The bound checker asserts for every load exempt by the bucket
+rule at its FP compare that no valid, searched plain store of its thread
+that is older than the load and writes one of its bytes at its word was in
+the SQ at its c1 read, and that no SC or AMO of the thread older than the
+load is in the SQ.
+
+The bucket rule makes no SQ address comparison and no table read of its
+own. The floor of the load's thread is read in c1 beside the ways and
+registered with them, and ``amo_thread_atomic`` is a register. In c2 the rule
+is the NOR of the four per-way judgements that already choose the candidate
+and the hint, ANDed with those two registered bits (``c2_bucket_exempt``). It
+joins the exemption beside the forward compare, so nothing is added in
+series with the SQ address comparison. A walking load has the same ways and
+floor at both compares, so the rule is decided at its FP compare. A filter
+wait set there is lifted at the FP1 compare only by a forward, because the
+write into c4 follows the FP compare and a wait lifted without a forward
+would leave the load with no value to write back.
+
+Each thread has 128 filter buckets (``FILTER_BUCKETS``). A load that meets a
+count left by stores of other words or other bytes waits only where the
+bucket rule does not apply, that is, when an older way of its table bucket
+has its partial tag and writes one of its bytes, when the floor of its
+thread is set, or when the thread has an SC or AMO in the SQ. The
+``fairness_store_miss`` test of ``make test`` measures the committed-load rate
+of a load stream with one store in five beside a thread that fills its SQ
+share with missing stores.
 
 A load whose store finished both searches before the load issued is flagged
 by no search, so without another training it would wait for the filter in
