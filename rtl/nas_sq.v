@@ -507,7 +507,7 @@ module nas_sq (
   // ===========================================================================
   // An AND-OR over the one-hot prediction, with no decoder and no compare.
   //
-  // A store acked in the cycle of a load's L1 request must still forward to
+  // A store acked in the cycle of a load's L1 request can still forward to
   // it, but its entry is freed at the ack. The FP compare therefore also
   // reads an entry freed in the previous cycle, and the FP1 compare one cycle
   // later also an entry freed two cycles before. The allocator holds a freed
