@@ -9,9 +9,9 @@ The architecture plan was reviewed before design work, apart from its
 writing and with only the requirements and the plan at hand. Each review
 worked concrete cases through the plan, recomputed its budgets and reported
 the faults it could show with a failing case. A second review of the plan added the
-atomics and reservation cases of Section 3, and the reviews of three later
-changes to the plan the cases of Sections 4 to 6. Section 6 also lists the
-faults of test runs that led to its change. Each fix is in the plan and in
+atomics and reservation cases of Section 3, and the reviews of four later
+changes to the plan the cases of Sections 4 to 6 and 8. Sections 6 and 8
+also list the faults of test runs that led to their change. Each fix is in the plan and in
 the design, and each row names the test or run that covers it. A row whose
 test does not exist yet, or whose fix is open, says so.
 
@@ -333,3 +333,53 @@ C6    Two cores doing AMOs on one line take it    Hang          After the fill o
       from each other between each fill and the   (livelock)    store, SC or locked load allocated,   contention on one line, with a progress
       retried access.                                           probes of the line wait 32 cycles.    bound) and the message model.
 ====  ==========================================  ============  ====================================  ==========================================
+
+8. Fourth change review
+=======================
+
+The plan was changed to exempt from the filter wait a load whose table
+bucket holds no older store of its partial tag and bytes, while the floor of
+its thread is clear and the thread has no SC or AMO in the SQ (case 5 of the
+filter exemptions). The fairness run of the first row led to the change. The
+change was then reviewed with only the requirements and the plan at hand,
+and the review found the faults of the other rows.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+B1    Thread B runs two doubleword loads, a word  Target miss   A load whose bucket holds no older    ``fairness_store_alias`` (each thread as
+      load and a store over four arrays 4 KiB     (47 % of      way of its partial tag and bytes is   B, fails below 85 %), ``filter_other_word``
+      apart while A fills its SQ share with       solo, target  exempt while the floor is clear and   (the load writes back four cycles after
+      stores to missing lines. B's store words    85 %)         the thread has no SC or AMO in the    its select).
+      share filter buckets with its loads of                    SQ. The floor is read and registered
+      nearby iterations, and held to 12 SQ                      with the ways in c1.
+      entries every store of B is searched
+      before those loads issue, so each load
+      waits for the drain of every searched
+      store and commit, drain and re-execution
+      run in series.
+B2    A walking load is not exempt by the bucket  Hang          The bucket rule is decided at the FP  ``tb_nas_ldpipe``, which draws the floor
+      rule at its FP compare, because the                       compare. At the FP1 compare only a    and the atomic bit in every cycle and
+      atomic bit drops in the next cycle, and is                forward lifts a filter wait           models the rule. Its check that a bound
+      exempt at its FP1 compare. It reports a                   (``c2_forward_exempt``).              load writes back fired on the version
+      bound outcome, but the write into c4                                                            that lifted the wait at FP1.
+      followed the FP compare, so it never
+      writes back and its thread stops.
+B3    The safety argument held that a load which  None (the     The microarchitecture covers the      ``a_bucket_exempt_no_counted_store`` of
+      forwards fails the bucket rule. A load can  outcome is    case. No store between the            the bucket checker, in every test.
+      forward in full from a store whose address  correct)      forwarding store and the load is
+      was written too late to be a way at its                   counted, each such store flags the
+      c1 read, and it passes the rule.                          load by its own search, and older
+                                                                stores are hidden by the forwarded
+                                                                bytes.
+B4    The interface gave the table's contents     Ambiguity     Section 5.2 states the cycle at       ``filter_other_word`` (a dropped store
+      only as stores that "may be left out", so                 which case 5 is judged, until when a  drains, then a load of another word of
+      a test at the ports could not tell when                   dropped or left-out store counts,     the bucket must not wait),
+      case 5 must apply.                                        and how a flushed one counts.         ``filter_dropped_store``.
+====  ==========================================  ============  ====================================  ==========================================
+
+The review also worked the following cases through the plan and found no
+fault: the floor set against the count's increment and dropped against the
+drain ack, a drain acked in the load's request cycle, flushes, stores refused
+by the floor or a full bucket, two words of one partial tag, trapped stores,
+SC, AMO and LR, the other thread, reset and a predictor clear.
