@@ -256,14 +256,14 @@
         keep = s != null && !(s.acked && s.ack_cycle < r.at);
 
         // Store acked in the request cycle: the byte written back picks the
-        // source. A byte that both give counts as the L1's, which is never
-        // older in coherence order than the store.
+        // source. A byte that both give counts as the store's, because the
+        // L1 then holds the store's own drain and the load may have forwarded
+        // it, which the latency classes below must see as a forward.
         if (keep && s.acked && s.ack_cycle == r.at && r.status == ST_HIT &&
-            (ld.wb_data[8*k+:8] != s.op.store_byte(b) ||
-             r.data[8*b[2:0]+:8] == s.op.store_byte(b))) begin
-          keep = 1'b0;
-          if (r.data[8*b[2:0]+:8] != s.op.store_byte(b)) l1_at_ack = 1'b1;
-          from = $sformatf("L1 at the ack of store#%0d", s.serial);
+            ld.wb_data[8*k+:8] != s.op.store_byte(b)) begin
+          keep      = 1'b0;
+          l1_at_ack = 1'b1;
+          from      = $sformatf("L1 at the ack of store#%0d", s.serial);
         end
 
         if (keep) begin
