@@ -545,10 +545,11 @@ bytes from a store does not wait in case 5:
    the thread that the table dropped or left out has drained, and the thread
    has no SC or AMO in the SQ.
 
-Case 5 is judged on the table as it stands at the load's select. A dropped
-or left-out store counts there until the cycle after its drain ack, and one
-that a flush removed counts until the store of its thread that takes its
-place in program order has drained.
+Case 5 is judged on the table as it stands in the cycle of the load's L1
+request, also for a load that compares a second store. A dropped or left-out
+store counts there until the cycle after its drain ack, and one that a flush
+removed counts until the store of its thread that takes its place in program
+order has drained.
 
 A load that waits for the filter names the youngest store of its table bucket
 that is older than the load, has the load's partial tag, writes one of its

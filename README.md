@@ -65,6 +65,10 @@ below, one line each.
 - Ordering checks by resolution and pre-commit searches of the LQ, a
   12-store pre-commit window and a searched-store filter of 128 buckets per
   thread, with ordering-flush requests per thread.
+- Loads exempt from the filter wait by their forward or by their store index
+  table bucket, which holds no older store of the load's word and bytes
+  (cases 1 to 5 of `doc/interface.rst`, Section 5.2). The bucket exemption
+  (case 5) was added after the release.
 - Predictor training on ordering violations, wait hints from filter waits
   that never hold dispatch, and predictor clears by epoch and on request.
 - Coherence search for L1 invalidations and for the other thread's drains.
@@ -75,8 +79,9 @@ below, one line each.
 - Flush by ROB tag, with the flushed entries reclaimed.
 - Register port with predictor control, epoch interval and event counters.
 
-The figures below were measured on the release revision. Targets are the
-requirements' figures, and each row names the make target that measured it.
+The figures below were measured on this revision, which adds the bucket
+exemption to the release. Targets are the requirements' figures, and each
+row names the make target that measured it.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -93,22 +98,22 @@ requirements' figures, and each row names the make target that measured it.
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (95 counted runs, before `spill_fill` and `store_distance` were counted) | `make coverage` |
 | Test-plan cover points | every point hit or listed as unreachable | 177 of 178 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +97.8 ps with the 5 % synthesis margin (AMO ALU), +49.8 ps by the layout estimate | `make synth` |
-| Cells, area, flops | none | 299,952 cells, 49,825 um2, 48,144 flops (7,456 of them in the store index table), 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +464.8, +629.2, +449.7, +1287.2, +232.8, +315.8, +387.5, +343.2, +623.3, +648.5 ps | `make synth` |
-| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 356,635 of 356,635 nets routed, 0 router DRC violations; setup +135.3 ps (WC) and +953.6 ps (BC), hold +54.5 ps (WC) and +21.4 ps (BC) | `make layout` (part of `make pnr`) |
-| Reset tree built in layout | recovery and removal met at both corners | 895 buffers and inverters in 40 levels to 21,006 reset pins; recovery +737.4 and +1609.2 ps, removal +330.6 and +151.1 ps (WC and BC) | `make layout` |
-| Layout area, cells, power | none | 54,717 um2 at 55 % utilization, 351,569 cells besides fill, decap and tap cells, 2 SRAM macros; 38.6 mW (WC) and 60.7 mW (BC) at the timer's default switching activity | `make layout` |
-| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 428 s | `make equiv-routed` (part of `make pnr`) |
-| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,831 samples after reset | `make gatesim` (part of `make pnr`) |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +43.9 ps with the 5 % synthesis margin (AMO ALU), +91.7 ps by the layout estimate | `make synth` |
+| Cells, area, flops | none | 299,060 cells, 49,773 um2, 48,146 flops (7,458 of them in the store index table), 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +450.6, +823.8, +340.4, +1307.8, +265.9, +315.5, +334.3, +426.1, +691.1, +619.0 ps | `make synth` |
+| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 352,152 of 352,152 nets routed, 0 router DRC violations; setup +154.2 ps (WC) and +964.7 ps (BC), hold +57.4 ps (WC) and +24.3 ps (BC) | `make layout` (part of `make pnr`) |
+| Reset tree built in layout | recovery and removal met at both corners | 890 buffers and inverters in 37 levels to 21,008 reset pins; recovery +800.9 and +1671.5 ps, removal +250.5 and +115.7 ps (WC and BC) | `make layout` |
+| Layout area, cells, power | none | 54,505 um2 at 55 % utilization, 347,124 cells besides fill, decap and tap cells, 2 SRAM macros; 37.8 mW (WC) and 59.5 mW (BC) at the timer's default switching activity | `make layout` |
+| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 375 s | `make equiv-routed` (part of `make pnr`) |
+| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,731 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
 | Formal proofs | pass | 9 of 9 in 416 s on two shared cores, the allocator's free lists 294 s | `make formal` |
 | CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 3,873 s on the release RTL, with layout, the protocol models and a second CI run sharing the machine; `make formal` 416 s and `make mutants` 163 s of it. A two-core run of the previous landed revision on a quiet machine took 1,452 s | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the store queue (106,787
-cells) and the load queue (96,977 cells).
+`build/synth/summary.txt`. The largest units are the store queue (106,438
+cells) and the load queue (96,444 cells).
 
 The known issues of the release, each with its reason, are listed under
 [Known issues](#known-issues).
@@ -282,11 +287,17 @@ test.
   predictor, and a newer hint of the thread replaces a pending one, so in a
   stream that dispatches a load in most cycles some hints are replaced
   before they are written and their loads wait on the filter again.
-- The way exemption of the filter is not used while the load's thread holds
-  an SC or AMO in the SQ. This keeps a load that forwards from a store older
-  than an SC without `aq` from committing a value older than the SC's (row
-  T1 of `doc/design_review.rst`), at the cost of drain waits for loads that
-  meet the filter near LR/SC sequences.
+- The way and bucket exemptions of the filter are not used while the
+  load's thread holds an SC or AMO in the SQ. This keeps a load that
+  forwards from a store older than an SC without `aq` from committing a
+  value older than the SC's (row T1 of `doc/design_review.rst`), and a load
+  of an SC's word from passing the SC, at the cost of drain waits for loads
+  that meet the filter near LR/SC sequences.
+- The bucket exemption is not used while the table's floor of the thread is
+  set, that is, from a store dropped or refused by the table until the
+  drain passes it, and a flush does not lower the floor. A thread whose
+  stores crowd one table bucket (five or more undrained) then waits for the
+  filter as before the exemption.
 - The store index table's partial tag is word-address bits 10 to 5, which
   the bucket hash also folds in. Two words of one bucket that differ only
   in higher bits share a partial tag and are not told apart, which costs a
