@@ -80,7 +80,8 @@ below, one line each.
 - Register port with predictor control, epoch interval and event counters.
 
 The figures below were measured on this revision, which adds the bucket
-exemption to the release. Targets are the requirements' figures, and each
+exemption to the release, except the protocol models, which do not read the
+RTL and were not run again. Targets are the requirements' figures, and each
 row names the make target that measured it.
 
 | Figure | Target | Measured | Measured by |
@@ -88,16 +89,17 @@ row names the make target that measured it.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by the store index table (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter). The store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.7 % and 98.2 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 94.8 % and 93.5 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
-| Same figure, random `mixed` trace (not an aliasing kernel) | none | 86.0 % and 86.1 % | `make test` |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines | at least 85 % of solo | 101.6 % and 98.4 % (each thread as B, 1.132 loads per cycle alone) | `make test` (`fairness_store_miss`) |
-| Thread B's committed-load rate beside A's load that leaves a wait hint in every instance | at least 85 % of solo | 93.7 % and 93.6 % in the simulator, 93.5 % and 93.6 % in Verilator (each thread as B, 1.987 loads per cycle alone), B's `disp_ready` never low | `make test` (`hint_fairness`) |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.2 % and 98.6 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 93.0 % and 94.0 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
+| Same figure, random `mixed` trace (not an aliasing kernel) | none | 84.8 % and 79.4 % | `make test` |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines; B runs eight loads walking one array and two stores to another in each iteration | at least 85 % of solo | 95.6 % and 95.9 % in the simulator, 95.9 % and 95.4 % in Verilator (each thread as B, 1.571 loads per cycle alone) | `make test` (`fairness_store_miss`) |
+| Same, with B running `ld; ld; lw; sd` over four arrays 4 KiB apart, whose words share filter buckets with B's stores, over 6,000 cycles after 1,500 of warm-up | at least 85 % of solo | 98.8 % and 98.9 % in the simulator, 98.9 % and 98.8 % in Verilator (each thread as B, 1.500 loads per cycle alone, A holding 35.9 SQ entries on average) | `make test` (`fairness_store_alias`) |
+| Thread B's committed-load rate beside A's load that leaves a wait hint in every instance; B runs 3,000 loads of its own words | at least 85 % of solo | 93.7 % and 93.6 % in the simulator, 93.5 % and 93.6 % in Verilator (each thread as B, 1.987 loads per cycle alone), B's `disp_ready` never low | `make test` (`hint_fairness`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
-| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two | `make test` (`ld_st_loop`) |
+| Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two (0.566 in Verilator) | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (95 counted runs, before `spill_fill` and `store_distance` were counted) | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | 177 of 178 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (108 counted runs) | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | 178 of 179 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +43.9 ps with the 5 % synthesis margin (AMO ALU), +91.7 ps by the layout estimate | `make synth` |
 | Cells, area, flops | none | 299,060 cells, 49,773 um2, 48,146 flops (7,458 of them in the store index table), 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +450.6, +823.8, +340.4, +1307.8, +265.9, +315.5, +334.3, +426.1, +691.1, +619.0 ps | `make synth` |
@@ -107,8 +109,8 @@ row names the make target that measured it.
 | Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 375 s | `make equiv-routed` (part of `make pnr`) |
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,731 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
-| Formal proofs | pass | 9 of 9 in 416 s on two shared cores, the allocator's free lists 294 s | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 3,873 s on the release RTL, with layout, the protocol models and a second CI run sharing the machine; `make formal` 416 s and `make mutants` 163 s of it. A two-core run of the previous landed revision on a quiet machine took 1,452 s | `.ci/run` restricted to two cores |
+| Formal proofs | pass | 9 of 9 in 327 s on two cores, the allocator's free lists 233 s | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 4,335 s, pinned to two cores, on the RTL and tests of this revision (the run's revision differs from this one only in documents and in the per-run wall-clock limit, raised from 300 s to 600 s after it); `make formal` 327 s and `make mutants` 128 s of it | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
@@ -275,14 +277,16 @@ forwarding target. Its figures are from `make test` (seed 1), simulator
 first and Verilator second, and the kinds of its misses are printed by the
 test.
 
-- `replay_list_walk` forwards 94.8 % (simulator) and 93.5 % (Verilator) of
-  its warm cases, against the 97 % target. The simulator's 30 misses are 12
-  L1 reads, 13 drain waits and 5 ordering flushes. Of the 20 misses the
-  simulator run prints, 10 are loads at PCs `0x8000012c` and `0x80000130`
-  where the in-place reversal starts a new pass. On the two-way table such
-  loads had a first predicted store naming another store and no second
-  predicted store, so they did not walk; this was not examined again on the
-  four-way table.
+- `replay_list_walk` forwards 93.0 % (simulator) and 94.0 % (Verilator) of
+  its warm cases, against the 97 % target. The simulator's 37 misses are 26
+  L1 reads, 7 drain waits and 4 ordering flushes. Of the 20 misses the
+  simulator run prints, 11 are loads at PC `0x80000108` and 6 at
+  `0x8000012c` and `0x80000130`, where the in-place reversal starts a new
+  pass. The test counts as an L1 read every miss that is neither named by an
+  ordering flush nor a drain wait of its own dispatch, which includes a load
+  flushed with an older one and dispatched again after its store's ack. The
+  causes of these misses were not examined on the design with the bucket
+  exemption.
 - A wait hint is written only in a cycle in which no dispatch slot reads the
   predictor, and a newer hint of the thread replaces a pending one, so in a
   stream that dispatches a load in most cycles some hints are replaced
@@ -336,10 +340,11 @@ test.
   final extraction uses one RC model for both. There is no on-chip
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
-- The half-hour aim of CI is not met. A `.ci/run` of this revision from a
-  clean clone with an empty HOME, pinned to two cores of a quiet machine,
-  passed in 3,593 s. The cache's share of it is about ten minutes, and the
-  LSU's tests and coverage are most of the rest.
+- The half-hour aim of CI is not met, nor the hour. A `.ci/run` from a
+  clean clone with an empty HOME, pinned to two cores, passed in 4,335 s.
+  The cache's share of it is about ten minutes, and the LSU's tests and
+  coverage are most of the rest. `fairness_store_alias` alone runs about
+  220 s in each Verilator build.
 - Some logic is repeated. The address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
