@@ -51,11 +51,7 @@ module nas_lsu_bucket_sva (
   input logic [LD_PIPES-1:0]               exempt_thread_c2;
   input logic [LD_PIPES*TAG_W-1:0]         exempt_tail_c2;
 
-  function automatic logic tag_older(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b);
-    logic [TAG_W-1:0] diff;
-    diff = tag_a - tag_b;
-    return diff[TAG_W-1];
-  endfunction
+`include "nas_age_fn.vh"
 
   // ===========================================================================
   // Counted stores on the load's bytes at its c1 read
