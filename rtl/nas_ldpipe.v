@@ -153,7 +153,7 @@ module nas_ldpipe (
   input  wire [NAS_THREADS*TAG_W-1:0]        sq_search_ptr;
 
   // store index table ways of the load's bucket, younger at lower positions,
-  // and the floor of the load's thread
+  // and the floor of the load's bucket and word
   input  wire [SIT_WAYS-1:0]                 sq_sit_valid_c2;
   input  wire [SIT_WAYS*SQ_IDX_W-1:0]        sq_sit_idx_c2;
   input  wire [SIT_WAYS*TAG_W-1:0]           sq_sit_tag_c2;
@@ -229,6 +229,7 @@ module nas_ldpipe (
   // Age compares
   // ===========================================================================
   `include "nas_age_fn.vh"
+  `include "nas_sit_fn.vh"
 
   // ===========================================================================
   // A0 to A2: address generation and LQ write
@@ -292,6 +293,7 @@ module nas_ldpipe (
   reg  [TID_W-1:0]                           c2_thread_q;
   reg  [ROB_TAG_W-1:0]                       c2_rob_tag_q;
   reg  [WORD_ADDR_W-1:0]                     c2_word_q;
+  reg  [SIT_PTAG_W-1:0]                      c2_ptag_q;
   reg  [WORD_OFS_W-1:0]                      c2_offset_q;
   reg  [MASK_W-1:0]                          c2_mask_q;
   reg  [SIZE_W-1:0]                          c2_size_q;
@@ -358,6 +360,7 @@ module nas_ldpipe (
   always @(posedge clk) begin
     if (c1_live) begin
       c2_word_q <= lq_rd_addr_c1[PA_W-1:WORD_OFS_W];
+      c2_ptag_q <= sit_ptag(lq_rd_addr_c1[PA_W-1:WORD_OFS_W]);
     end
     if (c2_walk_go) begin
       c2_walk_filt_cnt_q <= sq_filt_cnt_c2;
@@ -390,14 +393,11 @@ module nas_ldpipe (
   localparam SQ_SPAN = 1 << SQ_IDX_W;
   localparam SQ_PAD  = SQ_SPAN - SQ_ENTRIES;
 
-  wire [SIT_PTAG_W-1:0]                      c2_ptag;
   wire [SQ_SPAN-1:0]                         c2_fp_span;
   wire [SQ_SPAN-1:0]                         c2_fp1_span;
   reg  [SIT_WAYS-1:0]                        c2_way_writes;
   reg  [SIT_WAYS-1:0]                        c2_way_is_fp;
   reg  [SIT_WAYS-1:0]                        c2_way_is_fp1;
-
-  assign c2_ptag = c2_word_q[SIT_PTAG_LSB+:SIT_PTAG_W];
 
   // FP and FP1 padded to the index range, so a way's index never reads past them
   generate
@@ -415,7 +415,7 @@ module nas_ldpipe (
     for (way = 0; way < SIT_WAYS; way = way + 1) begin
       c2_way_writes[way] = sq_sit_valid_c2[way] &&
                            tag_older(sq_sit_tag_c2[way*TAG_W+:TAG_W], c2_store_tail_q) &&
-                           (sq_sit_ptag_c2[way*SIT_PTAG_W+:SIT_PTAG_W] == c2_ptag) &&
+                           (sq_sit_ptag_c2[way*SIT_PTAG_W+:SIT_PTAG_W] == c2_ptag_q) &&
                            (|(sq_sit_mask_c2[way*MASK_W+:MASK_W] & c2_mask_q));
       c2_way_is_fp[way]  = c2_fp_span[sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W]];
       c2_way_is_fp1[way] = c2_fp1_span[sq_sit_idx_c2[way*SQ_IDX_W+:SQ_IDX_W]];
@@ -518,11 +518,12 @@ module nas_ldpipe (
   // them, unless a way between it and the load writes one of the load's
   // bytes. The ways are in age order, so those lie at lower positions.
   //
-  // With the floor clear every resolved, undrained plain store of the thread
-  // is a way, and a counted store entered the table before it was counted. A
-  // load whose bucket holds no older way of its partial tag and bytes then
-  // has no counted plain store on its bytes, so with no SC or AMO of the
-  // thread in the SQ it need not wait. Ways and floor come from the c1 read.
+  // With the floor bit clear every resolved, undrained plain store of the
+  // load's word is a way, and a counted store entered the table before it was
+  // counted. A load whose bucket holds no older way of its partial tag and
+  // bytes then has no counted plain store on its bytes, so with no SC or AMO
+  // of the thread in the SQ it need not wait. Ways and floor come from the c1
+  // read.
   // They are the same at both compares of a walk, so the rule is decided at
   // the FP compare.
   wire [TAG_W-1:0]                           c2_tail_last;

@@ -267,6 +267,7 @@ module nas_sq (
   // Flush kill
   // ===========================================================================
   `include "nas_age_fn.vh"
+  `include "nas_sit_fn.vh"
 
   genvar e;
   generate
@@ -747,6 +748,12 @@ module nas_sq (
   wire [SIT_SLOTS*SIT_PTAG_W-1:0]       sit_way_ptag;
   wire                                  sit_upd_valid;
   wire [SQ_IDX_W-1:0]                   sit_upd_idx;
+  wire [NAS_THREADS*SIT_BUCKETS-1:0]    sit_floor_valid;
+  wire [NAS_THREADS*SIT_BUCKETS*TAG_W-1:0] sit_floor_tag;
+  wire [NAS_THREADS-1:0]                sit_word_valid;
+  wire [NAS_THREADS*SIT_IDX_W-1:0]      sit_word_bucket;
+  wire [NAS_THREADS*SIT_PTAG_W-1:0]     sit_word_ptag;
+  wire [NAS_THREADS*TAG_W-1:0]          sit_word_tag;
 
   // atomic flags padded to the index range, so the read never leaves the vector
   generate
@@ -775,7 +782,7 @@ module nas_sq (
       .upd_tag_a2           (addr_tag_a2),
       .upd_bucket_a2        (addr_bucket_a2),
       .upd_mask_a2          (addr_mask_a2),
-      .upd_ptag_a2          (addr_word_a2[SIT_PTAG_LSB+:SIT_PTAG_W]),
+      .upd_ptag_a2          (sit_ptag(addr_word_a2)),
       .free_valid           (free_store),
       .free_thread          (sq_free_thread),
       .free_idx             (sq_free_idx),
@@ -795,7 +802,13 @@ module nas_sq (
       .sit_way_mask         (sit_way_mask),
       .sit_way_ptag         (sit_way_ptag),
       .sit_upd_valid        (sit_upd_valid),
-      .sit_upd_idx          (sit_upd_idx)
+      .sit_upd_idx          (sit_upd_idx),
+      .sit_floor_valid      (sit_floor_valid),
+      .sit_floor_tag        (sit_floor_tag),
+      .sit_word_valid       (sit_word_valid),
+      .sit_word_bucket      (sit_word_bucket),
+      .sit_word_ptag        (sit_word_ptag),
+      .sit_word_tag         (sit_word_tag)
   );
 
 endmodule

@@ -38,7 +38,13 @@ module nas_sq_sit (
     sit_way_mask,
     sit_way_ptag,
     sit_upd_valid,
-    sit_upd_idx
+    sit_upd_idx,
+    sit_floor_valid,
+    sit_floor_tag,
+    sit_word_valid,
+    sit_word_bucket,
+    sit_word_ptag,
+    sit_word_tag
 );
 
 `include "nas_params.vh"
@@ -105,8 +111,15 @@ module nas_sq_sit (
   output wire [SLOTS*SIT_PTAG_W-1:0]             sit_way_ptag;
   output wire                                    sit_upd_valid;
   output wire [SQ_IDX_W-1:0]                     sit_upd_idx;
+  output wire [SETS-1:0]                         sit_floor_valid;
+  output wire [SETS*TAG_W-1:0]                   sit_floor_tag;
+  output wire [NAS_THREADS-1:0]                  sit_word_valid;
+  output wire [NAS_THREADS*SIT_IDX_W-1:0]        sit_word_bucket;
+  output wire [NAS_THREADS*SIT_PTAG_W-1:0]       sit_word_ptag;
+  output wire [NAS_THREADS*TAG_W-1:0]            sit_word_tag;
 
   `include "nas_age_fn.vh"
+  `include "nas_sit_fn.vh"
 
   // The table folds the filter's bucket once more, so stores of one word
   // share a filter bucket and a table bucket.
@@ -253,15 +266,30 @@ module nas_sq_sit (
   // A store younger than some valid way always enters, and a full bucket
   // then evicts its oldest way. A store older than every valid way is
   // refused by a full bucket, and enters a free way only when it is younger
-  // than the floor, the youngest store of the thread evicted or refused while
-  // that store is undrained. Every resolved store of a bucket outside its
+  // than the bucket's floors, the youngest stores of the bucket evicted or
+  // refused while undrained. Every resolved store of a bucket outside its
   // ways is then older than every way, also after a flush or drain has
   // emptied ways.
-  reg  [NAS_THREADS-1:0]             floor_valid_q;
-  reg  [NAS_THREADS*TAG_W-1:0]       floor_tag_q;
+  //
+  // A dropped store goes to the word floor of its thread when that floor is
+  // free or holds its bucket and partial tag, and to its bucket's floor
+  // otherwise. A word stored over and over in one bucket so keeps the bucket
+  // floor clear for the loads of other words.
+  reg  [SETS-1:0]                    floor_valid_q;
+  reg  [SETS*TAG_W-1:0]              floor_tag_q;
+  reg  [NAS_THREADS-1:0]             word_valid_q;
+  reg  [NAS_THREADS*SIT_IDX_W-1:0]   word_bucket_q;
+  reg  [NAS_THREADS*SIT_PTAG_W-1:0]  word_ptag_q;
+  reg  [NAS_THREADS*TAG_W-1:0]       word_tag_q;
+  wire [NAS_THREADS-1:0]             word_passed;
 
-  wire                               upd_floor_valid = floor_valid_q[upd_thread_q];
-  wire [TAG_W-1:0]                   upd_floor_tag   = floor_tag_q[upd_thread_q*TAG_W+:TAG_W];
+  wire                               upd_word_valid  = word_valid_q[upd_thread_q];
+  wire [TAG_W-1:0]                   upd_word_tag    = word_tag_q[upd_thread_q*TAG_W+:TAG_W];
+  wire                               upd_word_here   = upd_word_valid &&
+                                                       (word_bucket_q[upd_thread_q*SIT_IDX_W+:SIT_IDX_W] ==
+                                                        upd_bucket_q);
+  wire                               upd_bucket_floor = floor_valid_q[upd_set];
+  wire [TAG_W-1:0]                   upd_bucket_tag   = floor_tag_q[upd_set*TAG_W+:TAG_W];
 
   reg  [SIT_WAYS-1:0]                way_older;
   reg  [SIT_WAYS*WAY_CNT_W-1:0]      way_rank;
@@ -284,8 +312,10 @@ module nas_sq_sit (
   // outcome of the update
   wire                               any_older    = |way_older;
   wire                               bucket_full  = &read_valid;
-  wire                               floor_ok     = !upd_floor_valid ||
-                                                    tag_older(upd_floor_tag, upd_tag_q);
+  wire                               floor_ok     = (!upd_bucket_floor ||
+                                                     tag_older(upd_bucket_tag, upd_tag_q)) &&
+                                                    (!upd_word_here ||
+                                                     tag_older(upd_word_tag, upd_tag_q));
   wire                               store_enter  = any_older || (!bucket_full && floor_ok);
   wire                               evict        = any_older && bucket_full;
   wire                               refuse_order = !any_older && bucket_full;
@@ -335,6 +365,14 @@ module nas_sq_sit (
   // the store that leaves the ways or never enters them
   wire                               floor_set  = upd_valid_q && (evict || refuse_order || refuse_floor);
   wire [TAG_W-1:0]                   floor_cand = evict ? read_tag[(SIT_WAYS-1)*TAG_W+:TAG_W] : upd_tag_q;
+  wire [SIT_PTAG_W-1:0]              floor_ptag = evict ? read_ptag[(SIT_WAYS-1)*SIT_PTAG_W+:SIT_PTAG_W] :
+                                                          upd_ptag_q;
+
+  // the word floor takes the store when free, passed or of the same word
+  wire                               word_same  = upd_word_here &&
+                                                  (word_ptag_q[upd_thread_q*SIT_PTAG_W+:SIT_PTAG_W] ==
+                                                   floor_ptag);
+  wire                               word_take  = !upd_word_valid || word_passed[upd_thread_q] || word_same;
 
   // ===========================================================================
   // Way registers
@@ -385,30 +423,67 @@ module nas_sq_sit (
   endgenerate
 
   // ===========================================================================
-  // Floor of each thread
+  // Floors
   // ===========================================================================
-  // The floor is dropped once the drain has passed it, so its tag never
-  // wraps against live stores.
+  // A floor is dropped once the drain has passed it, so its tag never wraps
+  // against live stores. A flushed store keeps its floor until the store that
+  // takes its place has drained.
   generate
     for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_floor
       localparam [TID_W-1:0] THREAD_ID = thread;
 
-      wire             set_here   = floor_set && (upd_thread_q == THREAD_ID);
-      wire [TAG_W-1:0] floor_here = floor_tag_q[thread*TAG_W+:TAG_W];
-      wire             raise      = !floor_valid_q[thread] || tag_older(floor_here, floor_cand);
-      wire             passed     = tag_older(floor_here, alloc_sq_head_tag[thread*TAG_W+:TAG_W]);
+      wire [TAG_W-1:0] head_tag = alloc_sq_head_tag[thread*TAG_W+:TAG_W];
+      wire             drop     = floor_set && (upd_thread_q == THREAD_ID);
+
+      // word floor
+      wire [TAG_W-1:0] word_here  = word_tag_q[thread*TAG_W+:TAG_W];
+      wire             word_fresh = !word_valid_q[thread] || word_passed[thread];
+      wire             word_raise = word_fresh || tag_older(word_here, floor_cand);
+
+      assign word_passed[thread] = tag_older(word_here, head_tag);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          floor_valid_q[thread]            <= 1'b0;
-          floor_tag_q[thread*TAG_W+:TAG_W] <= {TAG_W{1'b0}};
-        end else if (set_here) begin
-          floor_valid_q[thread] <= 1'b1;
-          if (raise) begin
-            floor_tag_q[thread*TAG_W+:TAG_W] <= floor_cand;
+          word_valid_q[thread]                      <= 1'b0;
+          word_bucket_q[thread*SIT_IDX_W+:SIT_IDX_W] <= {SIT_IDX_W{1'b0}};
+          word_ptag_q[thread*SIT_PTAG_W+:SIT_PTAG_W] <= {SIT_PTAG_W{1'b0}};
+          word_tag_q[thread*TAG_W+:TAG_W]           <= {TAG_W{1'b0}};
+        end else if (drop && word_take) begin
+          word_valid_q[thread] <= 1'b1;
+          if (word_fresh) begin
+            word_bucket_q[thread*SIT_IDX_W+:SIT_IDX_W] <= upd_bucket_q;
+            word_ptag_q[thread*SIT_PTAG_W+:SIT_PTAG_W] <= floor_ptag;
           end
-        end else if (passed) begin
-          floor_valid_q[thread] <= 1'b0;
+          if (word_raise) begin
+            word_tag_q[thread*TAG_W+:TAG_W] <= floor_cand;
+          end
+        end else if (word_passed[thread]) begin
+          word_valid_q[thread] <= 1'b0;
+        end
+      end
+
+      // bucket floors
+      for (bucket = 0; bucket < SIT_BUCKETS; bucket = bucket + 1) begin : g_bucket_floor
+        localparam [SIT_IDX_W-1:0] BUCKET_ID = bucket;
+        localparam integer         SET       = thread * SIT_BUCKETS + bucket;
+
+        wire             set_here   = drop && !word_take && (upd_bucket_q == BUCKET_ID);
+        wire [TAG_W-1:0] floor_here = floor_tag_q[SET*TAG_W+:TAG_W];
+        wire             raise      = !floor_valid_q[SET] || tag_older(floor_here, floor_cand);
+        wire             passed     = tag_older(floor_here, head_tag);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            floor_valid_q[SET]            <= 1'b0;
+            floor_tag_q[SET*TAG_W+:TAG_W] <= {TAG_W{1'b0}};
+          end else if (set_here) begin
+            floor_valid_q[SET] <= 1'b1;
+            if (raise) begin
+              floor_tag_q[SET*TAG_W+:TAG_W] <= floor_cand;
+            end
+          end else if (passed) begin
+            floor_valid_q[SET] <= 1'b0;
+          end
         end
       end
     end
@@ -419,13 +494,17 @@ module nas_sq_sit (
   // ===========================================================================
   // Read in c1 beside the filter. The registers hold while the pipe reads
   // nothing, so a walking load keeps its ways for the second compare. The
-  // thread's floor is taken in the same cycle as the ways, so a load judges
-  // ways and floor of one table state.
+  // floors are taken in the same cycle as the ways, so a load judges ways and
+  // floors of one table state. The floor bit is set by the bucket's floor,
+  // or by the thread's word floor when it holds the load's word.
   genvar pipe;
   generate
     for (pipe = 0; pipe < LD_PIPES; pipe = pipe + 1) begin : g_read
       wire [FILTER_IDX_W-1:0]        filter_bucket_c1;
+      wire [SIT_IDX_W-1:0]           bucket_c1;
+      wire [TID_W-1:0]               thread_c1;
       wire [SET_W-1:0]               set_c1;
+      wire                           word_hit_c1;
       reg  [SIT_WAYS-1:0]            valid_c2_q;
       reg                            floor_c2_q;
       reg  [SIT_WAYS*SQ_IDX_W-1:0]   idx_c2_q;
@@ -438,7 +517,13 @@ module nas_sq_sit (
           .bucket   (filter_bucket_c1)
       );
 
-      assign set_c1 = {ldp_filt_thread_c1[pipe*TID_W+:TID_W], sit_fold(filter_bucket_c1)};
+      assign thread_c1   = ldp_filt_thread_c1[pipe*TID_W+:TID_W];
+      assign bucket_c1   = sit_fold(filter_bucket_c1);
+      assign set_c1      = {thread_c1, bucket_c1};
+      assign word_hit_c1 = word_valid_q[thread_c1] &&
+                           (word_bucket_q[thread_c1*SIT_IDX_W+:SIT_IDX_W] == bucket_c1) &&
+                           (word_ptag_q[thread_c1*SIT_PTAG_W+:SIT_PTAG_W] ==
+                            sit_ptag(ldp_filt_addr_c1[pipe*WORD_ADDR_W+:WORD_ADDR_W]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -446,7 +531,7 @@ module nas_sq_sit (
           floor_c2_q <= 1'b0;
         end else if (ldp_filt_rd_c1[pipe]) begin
           valid_c2_q <= way_valid_q[set_c1*SIT_WAYS+:SIT_WAYS];
-          floor_c2_q <= floor_valid_q[ldp_filt_thread_c1[pipe*TID_W+:TID_W]];
+          floor_c2_q <= floor_valid_q[set_c1] || word_hit_c1;
         end
       end
 
@@ -478,5 +563,12 @@ module nas_sq_sit (
   assign sit_way_ptag  = way_ptag_q;
   assign sit_upd_valid = upd_valid_q;
   assign sit_upd_idx   = upd_idx_q;
+
+  assign sit_floor_valid = floor_valid_q;
+  assign sit_floor_tag   = floor_tag_q;
+  assign sit_word_valid  = word_valid_q;
+  assign sit_word_bucket = word_bucket_q;
+  assign sit_word_ptag   = word_ptag_q;
+  assign sit_word_tag    = word_tag_q;
 
 endmodule

@@ -39,7 +39,7 @@ module nas_ldpipe_cov (
     sq_sit_ptag_c2,
     c2_store_tail_q,
     c2_mask_q,
-    c2_ptag,
+    c2_ptag_q,
     c2_way_is_fp,
     c2_way_writes,
     c2_way_fwd,
@@ -98,7 +98,7 @@ module nas_ldpipe_cov (
   input logic [SIT_WAYS*SIT_PTAG_W-1:0]     sq_sit_ptag_c2;
   input logic [TAG_W-1:0]                   c2_store_tail_q;
   input logic [MASK_W-1:0]                  c2_mask_q;
-  input logic [SIT_PTAG_W-1:0]              c2_ptag;
+  input logic [SIT_PTAG_W-1:0]              c2_ptag_q;
   input logic [SIT_WAYS-1:0]                c2_way_is_fp;
   input logic [SIT_WAYS-1:0]                c2_way_writes;
   input logic [SIT_WAYS-1:0]                c2_way_fwd;
@@ -204,7 +204,7 @@ module nas_ldpipe_cov (
       way_other_word[w] = sq_sit_valid_c2[w] && !c2_way_is_fp[w] &&
                           tag_older(sq_sit_tag_c2[w*TAG_W+:TAG_W], c2_store_tail_q) &&
                           ((sq_sit_mask_c2[w*MASK_W+:MASK_W] & c2_mask_q) != '0) &&
-                          (sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W] != c2_ptag);
+                          (sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W] != c2_ptag_q);
     end
   end
 
@@ -223,7 +223,7 @@ module nas_ldpipe_cov (
       if (c2_way_fwd[w] && below) way_between_other_bytes = 1'b1;
       below = below || (sq_sit_valid_c2[w] && !c2_way_writes[w] &&
                         tag_older(sq_sit_tag_c2[w*TAG_W+:TAG_W], c2_store_tail_q) &&
-                        (sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W] == c2_ptag));
+                        (sq_sit_ptag_c2[w*SIT_PTAG_W+:SIT_PTAG_W] == c2_ptag_q));
     end
   end
 

@@ -6,13 +6,17 @@ module nas_sq_sit_cov (
     clk,
     rst_n,
     upd_valid_q,
-    upd_floor_valid,
+    upd_bucket_floor,
+    upd_word_here,
     any_older,
     store_enter,
     store_pos,
     evict,
     refuse_order,
-    refuse_floor
+    refuse_floor,
+    floor_set,
+    word_take,
+    word_same
 );
 
 `include "nas_params.vh"
@@ -21,13 +25,17 @@ module nas_sq_sit_cov (
   input logic                 clk;
   input logic                 rst_n;
   input logic                 upd_valid_q;
-  input logic                 upd_floor_valid;
+  input logic                 upd_bucket_floor;
+  input logic                 upd_word_here;
   input logic                 any_older;
   input logic                 store_enter;
   input logic [WAY_CNT_W-1:0] store_pos;
   input logic                 evict;
   input logic                 refuse_order;
   input logic                 refuse_floor;
+  input logic                 floor_set;
+  input logic                 word_take;
+  input logic                 word_same;
 
   // ===========================================================================
   // Insert position
@@ -57,7 +65,14 @@ module nas_sq_sit_cov (
   c_sit_refuse_floor : cover property (@(posedge clk) disable iff (!rst_n)
       upd_valid_q && refuse_floor);
   c_sit_floor_pass : cover property (@(posedge clk) disable iff (!rst_n)
-      entered && !any_older && upd_floor_valid);
+      entered && !any_older && (upd_bucket_floor || upd_word_here));
+
+  // a drop of the word floor's own word, and one the bucket floor takes
+  // because the word floor holds another word
+  c_sit_drop_word : cover property (@(posedge clk) disable iff (!rst_n)
+      floor_set && word_same);
+  c_sit_drop_bucket : cover property (@(posedge clk) disable iff (!rst_n)
+      floor_set && !word_take);
 
 endmodule
 

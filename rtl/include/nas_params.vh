@@ -97,8 +97,8 @@ localparam SIT_BUCKETS      = 32;
 localparam SIT_IDX_W        = 5;
 localparam SIT_WAYS         = 4;
 
-// partial word tag, word-address bits above the table bucket
-localparam SIT_PTAG_W       = 6;
+// partial word tag, a fold of the word address from its lowest bit up
+localparam SIT_PTAG_W       = 16;
 localparam SIT_PTAG_LSB     = 5;
 
 // -----------------------------------------------------------------------------
