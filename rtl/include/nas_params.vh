@@ -97,7 +97,7 @@ localparam SIT_BUCKETS      = 32;
 localparam SIT_IDX_W        = 5;
 localparam SIT_WAYS         = 4;
 
-// partial word tag, a fold of the word address from its lowest bit up
+// partial word tag, a fold of the word address from bit SIT_PTAG_LSB up
 localparam SIT_PTAG_W       = 16;
 localparam SIT_PTAG_LSB     = 5;
 
