@@ -54,6 +54,12 @@ module tb_nas_sq_sit;
   wire  [SLOTS*SIT_PTAG_W-1:0]             sit_way_ptag;
   wire                                     sit_upd_valid;
   wire  [SQ_IDX_W-1:0]                     sit_upd_idx;
+  wire  [SETS-1:0]                         sit_floor_valid;
+  wire  [SETS*TAG_W-1:0]                   sit_floor_tag;
+  wire  [NAS_THREADS-1:0]                  sit_word_valid;
+  wire  [NAS_THREADS*SIT_IDX_W-1:0]        sit_word_bucket;
+  wire  [NAS_THREADS*SIT_PTAG_W-1:0]       sit_word_ptag;
+  wire  [NAS_THREADS*TAG_W-1:0]            sit_word_tag;
 
   nas_sq_sit dut (
       .clk                  (clk),
@@ -91,7 +97,13 @@ module tb_nas_sq_sit;
       .sit_way_mask         (sit_way_mask),
       .sit_way_ptag         (sit_way_ptag),
       .sit_upd_valid        (sit_upd_valid),
-      .sit_upd_idx          (sit_upd_idx)
+      .sit_upd_idx          (sit_upd_idx),
+      .sit_floor_valid      (sit_floor_valid),
+      .sit_floor_tag        (sit_floor_tag),
+      .sit_word_valid       (sit_word_valid),
+      .sit_word_bucket      (sit_word_bucket),
+      .sit_word_ptag        (sit_word_ptag),
+      .sit_word_tag         (sit_word_tag)
   );
 
   initial clk = 1'b0;
@@ -153,6 +165,7 @@ module tb_nas_sq_sit;
   int n_insert[SIT_WAYS];
   int n_evict, n_refuse_order, n_refuse_floor, n_floor_pass, n_floor_drop;
   int n_ptag_mixed;
+  int n_drop_word, n_drop_bucket, n_word_take_over, n_set_passed, n_read_word, n_read_word_other;
 
   function automatic logic [TAG_W-1:0] tag_of(int seq);
     return TAG_W'(seq);
@@ -164,8 +177,9 @@ module tb_nas_sq_sit;
     return diff[TAG_W-1];
   endfunction
 
-  function automatic logic [SIT_PTAG_W-1:0] ptag_of(logic [WORD_ADDR_W-1:0] word);
-    return word[SIT_PTAG_LSB+:SIT_PTAG_W];
+  // partial tag: the word address from bit 5 up, folded in three slices
+  function automatic logic [15:0] ptag_of(logic [52:0] word);
+    return word[20:5] ^ word[36:21] ^ word[52:37];
   endfunction
 
   // filter hash of a word, then the table's fold
@@ -187,8 +201,12 @@ module tb_nas_sq_sit;
     return folded;
   endfunction
 
+  function automatic int bucket_of(logic [WORD_ADDR_W-1:0] word);
+    return int'(table_fold(filter_hash(word)));
+  endfunction
+
   function automatic int set_of(int thread, logic [WORD_ADDR_W-1:0] word);
-    return thread * SIT_BUCKETS + int'(table_fold(filter_hash(word)));
+    return thread * SIT_BUCKETS + bucket_of(word);
   endfunction
 
   // A word of the given table bucket: bits 0 up fold into table bits 0 up,
@@ -224,12 +242,16 @@ module tb_nas_sq_sit;
     logic [SIT_PTAG_W-1:0] ptag;
   } way_t;
 
-  way_t m_way      [SETS][SIT_WAYS];
-  way_t m_read     [LD_PIPES][SIT_WAYS];
-  bit   m_read_floor [LD_PIPES];
-  bit   m_floor_valid[NAS_THREADS];
-  int   m_floor_seq  [NAS_THREADS];
-  int   m_tail       [NAS_THREADS];
+  way_t                  m_way        [SETS][SIT_WAYS];
+  way_t                  m_read       [LD_PIPES][SIT_WAYS];
+  bit                    m_read_floor [LD_PIPES];
+  bit                    m_floor_valid[SETS];
+  int                    m_floor_seq  [SETS];
+  bit                    m_word_valid [NAS_THREADS];
+  int                    m_word_bucket[NAS_THREADS];
+  logic [SIT_PTAG_W-1:0] m_word_ptag  [NAS_THREADS];
+  int                    m_word_seq   [NAS_THREADS];
+  int                    m_tail       [NAS_THREADS];
 
   // registered update
   bit                    mu_valid;
@@ -255,6 +277,7 @@ module tb_nas_sq_sit;
   bit                    in_read [LD_PIPES];
   int                    in_read_set[LD_PIPES];
   int                    in_read_thread[LD_PIPES];
+  logic [WORD_ADDR_W-1:0] in_read_word[LD_PIPES];
 
   task automatic model_reset();
     way_t empty;
@@ -270,9 +293,15 @@ module tb_nas_sq_sit;
       for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = empty;
       m_read_floor[pipe] = 1'b0;
     end
+    for (int set = 0; set < SETS; set++) begin
+      m_floor_valid[set] = 1'b0;
+      m_floor_seq[set]   = 0;
+    end
     for (int t = 0; t < NAS_THREADS; t++) begin
-      m_floor_valid[t] = 1'b0;
-      m_floor_seq[t]   = 0;
+      m_word_valid[t]  = 1'b0;
+      m_word_bucket[t] = 0;
+      m_word_ptag[t]   = '0;
+      m_word_seq[t]    = 0;
       m_tail[t]        = 0;
     end
     mu_valid = 1'b0;
@@ -282,22 +311,66 @@ module tb_nas_sq_sit;
     return in_free && (in_free_set == set) && (in_free_idx == way.idx);
   endfunction
 
-  task automatic floor_raise(int thread, int seq);
-    if (!m_floor_valid[thread] || m_floor_seq[thread] < seq) m_floor_seq[thread] = seq;
-    m_floor_valid[thread] = 1'b1;
+  // A floor is passed once the drain head is beyond its store.
+  function automatic bit word_passed(int thread);
+    return m_word_seq[thread] < head_seq[thread];
+  endfunction
+
+  // A dropped store goes to the word floor when it is free or holds the same
+  // bucket and partial tag, else to its bucket's floor.
+  task automatic floor_drop(int thread, int set, logic [SIT_PTAG_W-1:0] ptag, int seq,
+                            ref bit word_set[NAS_THREADS], ref bit floor_set[SETS]);
+    bit free;
+    bit same;
+    free = !m_word_valid[thread] || word_passed(thread);
+    same = m_word_valid[thread] && (m_word_bucket[thread] == set % SIT_BUCKETS) &&
+           (m_word_ptag[thread] == ptag);
+    if (free || same) begin
+      if (m_word_valid[thread] && word_passed(thread)) begin
+        n_set_passed++;
+        if (!same) n_word_take_over++;
+      end
+      if (free) begin
+        m_word_bucket[thread] = set % SIT_BUCKETS;
+        m_word_ptag[thread]   = ptag;
+        m_word_seq[thread]    = seq;
+      end else if (m_word_seq[thread] < seq) begin
+        m_word_seq[thread] = seq;
+      end
+      m_word_valid[thread] = 1'b1;
+      word_set[thread]     = 1'b1;
+      n_drop_word++;
+    end else begin
+      if (m_floor_valid[set] && m_floor_seq[set] < head_seq[thread]) n_set_passed++;
+      if (!m_floor_valid[set] || m_floor_seq[set] < seq) m_floor_seq[set] = seq;
+      m_floor_valid[set] = 1'b1;
+      floor_set[set]     = 1'b1;
+      n_drop_bucket++;
+    end
   endtask
+
+  // floor bit of a read: its bucket's floor, or the word floor of its word
+  function automatic bit read_floor(int thread, logic [WORD_ADDR_W-1:0] word);
+    bit word_here;
+    word_here = m_word_valid[thread] && (m_word_bucket[thread] == bucket_of(word));
+    if (word_here && m_word_ptag[thread] == ptag_of(word) && !m_floor_valid[set_of(thread, word)]) n_read_word++;
+    if (word_here && m_word_ptag[thread] != ptag_of(word)) n_read_word_other++;
+    return m_floor_valid[set_of(thread, word)] || (word_here && m_word_ptag[thread] == ptag_of(word));
+  endfunction
 
   task automatic model_step();
     way_t next[SETS][SIT_WAYS];
-    bit   floor_set[NAS_THREADS];
+    bit   floor_set[SETS];
+    bit   word_set[NAS_THREADS];
 
-    for (int t = 0; t < NAS_THREADS; t++) floor_set[t] = 1'b0;
+    for (int set = 0; set < SETS; set++) floor_set[set] = 1'b0;
+    for (int t = 0; t < NAS_THREADS; t++) word_set[t] = 1'b0;
 
     // reads see the table before this edge
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       if (in_read[pipe]) begin
         for (int w = 0; w < SIT_WAYS; w++) m_read[pipe][w] = m_way[in_read_set[pipe]][w];
-        m_read_floor[pipe] = m_floor_valid[in_read_thread[pipe]];
+        m_read_floor[pipe] = read_floor(in_read_thread[pipe], in_read_word[pipe]);
         if (m_read_floor[pipe]) n_read_floors++;
       end
     end
@@ -320,8 +393,15 @@ module tb_nas_sq_sit;
       way_t store;
       bit   older_way;
       int   thread;
-      thread    = mu_thread;
-      older_way = 1'b0;
+      bit   bucket_floor;
+      bit   word_here;
+      bit   floor_ok;
+      thread       = mu_thread;
+      older_way    = 1'b0;
+      bucket_floor = m_floor_valid[mu_set];
+      word_here    = m_word_valid[thread] && (m_word_bucket[thread] == mu_set % SIT_BUCKETS);
+      floor_ok     = (!bucket_floor || m_floor_seq[mu_set] < mu_seq) &&
+                     (!word_here || m_word_seq[thread] < mu_seq);
       for (int w = 0; w < SIT_WAYS; w++) begin
         way_t way;
         way = m_way[mu_set][w];
@@ -349,21 +429,18 @@ module tb_nas_sq_sit;
           way_t gone;
           gone = list.pop_back();
           n_evict++;
-          floor_raise(thread, gone.seq);
-          floor_set[thread] = 1'b1;
+          floor_drop(thread, mu_set, gone.ptag, gone.seq, word_set, floor_set);
         end
       end else if (list.size() == SIT_WAYS) begin
         n_refuse_order++;
-        floor_raise(thread, mu_seq);
-        floor_set[thread] = 1'b1;
-      end else if (!m_floor_valid[thread] || m_floor_seq[thread] < mu_seq) begin
-        if (m_floor_valid[thread]) n_floor_pass++;
+        floor_drop(thread, mu_set, mu_ptag, mu_seq, word_set, floor_set);
+      end else if (floor_ok) begin
+        if (bucket_floor || word_here) n_floor_pass++;
         n_insert[list.size()]++;
         list.push_back(store);
       end else begin
         n_refuse_floor++;
-        floor_raise(thread, mu_seq);
-        floor_set[thread] = 1'b1;
+        floor_drop(thread, mu_set, mu_ptag, mu_seq, word_set, floor_set);
       end
       for (int w = 0; w < SIT_WAYS; w++) begin
         if (w < list.size()) begin
@@ -374,10 +451,16 @@ module tb_nas_sq_sit;
       end
     end
 
-    // floor dropped once the drain has passed it
+    // floors released once the drain has passed them, unless set in this cycle
+    for (int set = 0; set < SETS; set++) begin
+      if (!floor_set[set] && m_floor_valid[set] && m_floor_seq[set] < head_seq[set / SIT_BUCKETS]) begin
+        m_floor_valid[set] = 1'b0;
+        n_floor_drop++;
+      end
+    end
     for (int t = 0; t < NAS_THREADS; t++) begin
-      if (!floor_set[t] && m_floor_valid[t] && m_floor_seq[t] < head_seq[t]) begin
-        m_floor_valid[t] = 1'b0;
+      if (!word_set[t] && m_word_valid[t] && word_passed(t)) begin
+        m_word_valid[t] = 1'b0;
         n_floor_drop++;
       end
     end
@@ -416,15 +499,26 @@ module tb_nas_sq_sit;
         end
       end
     end
+    for (int set = 0; set < SETS; set++) begin
+      if (sit_floor_valid[set] !== m_floor_valid[set] ||
+          (m_floor_valid[set] && sit_floor_tag[set*TAG_W+:TAG_W] !== tag_of(m_floor_seq[set]))) begin
+        fail($sformatf("set %0d floor %b/%0d, model %b/%0d", set, sit_floor_valid[set],
+                       sit_floor_tag[set*TAG_W+:TAG_W], m_floor_valid[set], tag_of(m_floor_seq[set])));
+      end
+    end
     for (int t = 0; t < NAS_THREADS; t++) begin
-      if (dut.floor_valid_q[t] !== m_floor_valid[t] ||
-          (m_floor_valid[t] && dut.floor_tag_q[t*TAG_W+:TAG_W] !== tag_of(m_floor_seq[t]))) begin
-        fail($sformatf("thread %0d floor %b/%0d, model %b/%0d", t, dut.floor_valid_q[t],
-                       dut.floor_tag_q[t*TAG_W+:TAG_W], m_floor_valid[t], tag_of(m_floor_seq[t])));
+      if (sit_word_valid[t] !== m_word_valid[t] ||
+          (m_word_valid[t] && (sit_word_bucket[t*SIT_IDX_W+:SIT_IDX_W] !== SIT_IDX_W'(m_word_bucket[t]) ||
+                               sit_word_ptag[t*SIT_PTAG_W+:SIT_PTAG_W] !== m_word_ptag[t] ||
+                               sit_word_tag[t*TAG_W+:TAG_W] !== tag_of(m_word_seq[t])))) begin
+        fail($sformatf("thread %0d word floor %b bucket %0d tag %h/%0d, model %b bucket %0d tag %h/%0d", t,
+                       sit_word_valid[t], sit_word_bucket[t*SIT_IDX_W+:SIT_IDX_W],
+                       sit_word_ptag[t*SIT_PTAG_W+:SIT_PTAG_W], sit_word_tag[t*TAG_W+:TAG_W],
+                       m_word_valid[t], m_word_bucket[t], m_word_ptag[t], tag_of(m_word_seq[t])));
       end
     end
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
-      // the floor of the read thread, taken with the ways
+      // the floor bit of the read, taken with the ways
       if (sq_sit_floor_c2[pipe] !== m_read_floor[pipe]) begin
         fail($sformatf("pipe %0d read floor %b, model %b", pipe, sq_sit_floor_c2[pipe], m_read_floor[pipe]));
       end
@@ -455,6 +549,23 @@ module tb_nas_sq_sit;
   // still name a store that a flush removed in the cycle before.
   function automatic bit in_table(store_t st);
     return (st.resolved_at >= 0) && (cycle >= st.resolved_at + 2);
+  endfunction
+
+  // A store outside the ways is not younger than its bucket's floor, or than
+  // the word floor when that holds its bucket and partial tag.
+  function automatic bit floor_covers(int thread, store_t st);
+    int               set;
+    logic [TAG_W-1:0] tag;
+    bit               bucket_cover;
+    bit               word_cover;
+    set          = set_of(thread, st.word);
+    tag          = tag_of(st.seq);
+    bucket_cover = sit_floor_valid[set] && !tag_older(sit_floor_tag[set*TAG_W+:TAG_W], tag);
+    word_cover   = sit_word_valid[thread] &&
+                   (sit_word_bucket[thread*SIT_IDX_W+:SIT_IDX_W] == SIT_IDX_W'(bucket_of(st.word))) &&
+                   (sit_word_ptag[thread*SIT_PTAG_W+:SIT_PTAG_W] == ptag_of(st.word)) &&
+                   !tag_older(sit_word_tag[thread*TAG_W+:TAG_W], tag);
+    return bucket_cover || word_cover;
   endfunction
 
   task automatic check_table();
@@ -534,6 +645,9 @@ module tb_nas_sq_sit;
                            set, tag_of(st.seq), w, way_tags[w]));
           end
         end
+        if (!floor_covers(thread, st)) begin
+          fail($sformatf("set %0d: store tag %0d outside the ways is above its floors", set, tag_of(st.seq)));
+        end
       end
 
       // with stores resolving in order and no flush, the ways are the
@@ -597,6 +711,7 @@ module tb_nas_sq_sit;
   bit                     d_read;
   int                     d_read_thread;
   logic [WORD_ADDR_W-1:0] d_read_word;
+  int                     d_flush_count;
 
   logic [WORD_ADDR_W-1:0] last_upd_word;
   int                     last_upd_thread;
@@ -708,6 +823,7 @@ module tb_nas_sq_sit;
     in_read[pipe]        = 1'b1;
     in_read_set[pipe]    = set_of(thread, word);
     in_read_thread[pipe] = thread;
+    in_read_word[pipe]   = word;
     n_reads++;
   endtask
 
@@ -788,6 +904,7 @@ module tb_nas_sq_sit;
   endtask
 
   task automatic drive_directed();
+    if (d_flush_count > 0) drive_flush(0, d_flush_count);
     if (d_drain) drive_drain(d_drain_thread);
     if (d_resolve_seq >= 0) begin
       int k;
@@ -806,6 +923,7 @@ module tb_nas_sq_sit;
     d_resolve_seq = -1;
     d_drain       = 1'b0;
     d_read        = 1'b0;
+    d_flush_count = 0;
   endtask
 
   // one cycle: checks of the state after the last edge, then the inputs and
@@ -879,6 +997,62 @@ module tb_nas_sq_sit;
     end
   endtask
 
+  // flush of the youngest stores of thread 0
+  task automatic flush_youngest(int count);
+    d_flush_count = count;
+    step();
+    idle(2);
+  endtask
+
+  // the bucket floor of a word's set
+  task automatic expect_bucket_floor(int thread, logic [WORD_ADDR_W-1:0] word, bit valid, int seq, string what);
+    int set;
+    set = set_of(thread, word);
+    if (sit_floor_valid[set] !== valid) begin
+      fail($sformatf("%s: bucket floor valid %b, expected %b", what, sit_floor_valid[set], valid));
+    end else if (valid && sit_floor_tag[set*TAG_W+:TAG_W] !== tag_of(seq)) begin
+      fail($sformatf("%s: bucket floor tag %0d, expected store %0d", what, sit_floor_tag[set*TAG_W+:TAG_W], seq));
+    end
+  endtask
+
+  // the word floor of a thread
+  task automatic expect_word_floor(int thread, bit valid, logic [WORD_ADDR_W-1:0] word, int seq, string what);
+    if (sit_word_valid[thread] !== valid) begin
+      fail($sformatf("%s: word floor valid %b, expected %b", what, sit_word_valid[thread], valid));
+    end else if (valid && (sit_word_bucket[thread*SIT_IDX_W+:SIT_IDX_W] !== SIT_IDX_W'(bucket_of(word)) ||
+                           sit_word_ptag[thread*SIT_PTAG_W+:SIT_PTAG_W] !== ptag_of(word) ||
+                           sit_word_tag[thread*TAG_W+:TAG_W] !== tag_of(seq))) begin
+      fail($sformatf("%s: word floor bucket %0d tag %h/%0d, expected bucket %0d tag %h/%0d", what,
+                     sit_word_bucket[thread*SIT_IDX_W+:SIT_IDX_W], sit_word_ptag[thread*SIT_PTAG_W+:SIT_PTAG_W],
+                     sit_word_tag[thread*TAG_W+:TAG_W], bucket_of(word), ptag_of(word), tag_of(seq)));
+    end
+  endtask
+
+  // the floor bit that pipe 0 reads for a word
+  task automatic expect_read(int thread, logic [WORD_ADDR_W-1:0] word, bit floor, string what);
+    read_word(thread, word);
+    if (sq_sit_floor_c2[0] !== floor) fail($sformatf("%s: read floor bit %b, expected %b", what, sq_sit_floor_c2[0], floor));
+  endtask
+
+  // Another word of the same filter bucket with another partial tag (word
+  // bits 7 and 14 share a filter bit and fold into partial-tag bits 2 and 9),
+  // and another word with the same table bucket and partial tag (bits 5 and
+  // 21 fold into one partial-tag bit, and their filter bits 5 and 0 into one
+  // table bit).
+  function automatic logic [WORD_ADDR_W-1:0] other_ptag_word(logic [WORD_ADDR_W-1:0] word);
+    return word ^ (WORD_ADDR_W'(1) << 7) ^ (WORD_ADDR_W'(1) << 14);
+  endfunction
+
+  function automatic logic [WORD_ADDR_W-1:0] alias_word(logic [WORD_ADDR_W-1:0] word);
+    return word ^ (WORD_ADDR_W'(1) << 5) ^ (WORD_ADDR_W'(1) << 21);
+  endfunction
+
+  task automatic check_word_pair(logic [WORD_ADDR_W-1:0] word, logic [WORD_ADDR_W-1:0] other, bit same_ptag,
+                                 string what);
+    if (bucket_of(other) != bucket_of(word) || other == word || (ptag_of(other) == ptag_of(word)) != same_ptag)
+      fail($sformatf("%s: word %h against %h breaks its bucket and partial tag relation", what, other, word));
+  endtask
+
   // words of distinct table buckets of thread 0, away from a list of sets
   function automatic logic [WORD_ADDR_W-1:0] fresh_word(int avoid[$]);
     logic [WORD_ADDR_W-1:0] word;
@@ -889,7 +1063,7 @@ module tb_nas_sq_sit;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Floor raised in another bucket, then a late store between two ways
+  // A word floor in another bucket, then late stores of this bucket
   // ---------------------------------------------------------------------------
   task automatic run_floor();
     logic [WORD_ADDR_W-1:0] word_a;
@@ -897,7 +1071,7 @@ module tb_nas_sq_sit;
     logic [WORD_ADDR_W-1:0] word_c;
     int                     avoid[$];
     int                     seq[11];
-    int                     floor_refusals;
+    int                     passes;
 
     word_a = fresh_word(avoid);
     avoid.push_back(set_of(0, word_a));
@@ -916,39 +1090,244 @@ module tb_nas_sq_sit;
 
     resolve_store(0, seq[1]);
     resolve_store(0, seq[4]);
-    expect_ways(0, word_a, '{seq[4], seq[1]}, "bucket A before the floor");
+    expect_ways(0, word_a, '{seq[4], seq[1]}, "bucket A before the drop");
 
-    // five stores of B in order: the oldest is evicted and is the floor
+    // five stores of B in order: the oldest is evicted to the free word floor
     for (int k = 5; k < 10; k++) resolve_store(0, seq[k]);
     expect_ways(0, word_b, '{seq[9], seq[8], seq[7], seq[6]}, "bucket B full");
-    if (!m_floor_valid[0] || m_floor_seq[0] != seq[5]) fail("floor is not the store evicted from B");
+    expect_word_floor(0, 1'b1, word_b, seq[5], "store evicted from B");
+    expect_bucket_floor(0, word_b, 1'b0, 0, "store evicted from B");
 
-    // the late store of A is older than the floor but younger than a way,
-    // so it enters between the two ways
+    // the late store of A enters between two ways
     resolve_store(0, seq[2]);
     expect_ways(0, word_a, '{seq[4], seq[2], seq[1]}, "late store between two ways");
 
-    // older than every way and than the floor: refused; then the same in
-    // an empty bucket
-    floor_refusals = n_refuse_floor;
+    // older than every way of A and than B's word floor: the floor of
+    // another bucket refuses nothing here, in A or in the empty bucket C
+    passes = n_floor_pass;
     resolve_store(0, seq[0]);
-    expect_ways(0, word_a, '{seq[4], seq[2], seq[1]}, "store older than the floor");
+    expect_ways(0, word_a, '{seq[4], seq[2], seq[1], seq[0]}, "store older than B's floor");
     resolve_store(0, seq[3]);
-    expect_ways(0, word_c, {}, "empty bucket, store older than the floor");
-    if (n_refuse_floor != floor_refusals + 2) fail("stores below the floor were not refused");
-
-    // younger than the floor: enters the empty bucket
+    expect_ways(0, word_c, '{seq[3]}, "empty bucket, store older than B's floor");
     resolve_store(0, seq[10]);
-    expect_ways(0, word_c, '{seq[10]}, "empty bucket, store younger than the floor");
+    expect_ways(0, word_c, '{seq[10], seq[3]}, "empty bucket, younger store");
+    if (n_floor_pass != passes || n_refuse_floor != 0) fail("a floor of another bucket judged a store");
     read_word(0, word_a);
 
-    // the drain passes the floor and drops it
+    // the drain passes the word floor and releases it
     for (int k = 0; k < 6; k++) drain_oldest(0);
     idle(1);
-    if (m_floor_valid[0] || dut.floor_valid_q[0]) fail("floor kept after the drain passed it");
+    expect_word_floor(0, 1'b0, word_b, 0, "after the drain passed the word floor");
     expect_ways(0, word_a, {}, "bucket A after its drains");
     while (live[0].size() > 0) drain_oldest(0);
     idle(3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One word stored over and over, the word floor and the bucket floor
+  // ---------------------------------------------------------------------------
+  task automatic run_word();
+    logic [WORD_ADDR_W-1:0] word_w;
+    logic [WORD_ADDR_W-1:0] word_x;
+    logic [WORD_ADDR_W-1:0] word_alias;
+    logic [WORD_ADDR_W-1:0] word_z;
+    logic [WORD_ADDR_W-1:0] word_v;
+    int                     avoid[$];
+    int                     seq_z0, seq_xo, seq_x0, seq_wo, seq_xp, seq_xr, seq_wq, seq_wn;
+    int                     seq_w[8];
+    int                     seq_v[5];
+    int                     word_drops, bucket_drops, set_passed, passes, take_overs;
+
+    word_w     = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_w));
+    word_x     = other_ptag_word(word_w);
+    word_alias = alias_word(word_w);
+    word_z     = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_z));
+    word_v     = fresh_word(avoid);
+    check_word_pair(word_w, word_x, 1'b0, "word X");
+    check_word_pair(word_w, word_alias, 1'b1, "alias of W");
+
+    // program order: Z0 Xo X0 Wo Xp Xr W0..W7
+    alloc_store(0, word_z, seq_z0);
+    alloc_store(0, word_x, seq_xo);
+    alloc_store(0, word_x, seq_x0);
+    alloc_store(0, word_w, seq_wo);
+    alloc_store(0, word_x, seq_xp);
+    alloc_store(0, word_x, seq_xr);
+    for (int k = 0; k < 8; k++) alloc_store(0, word_w, seq_w[k]);
+
+    // W stored eight times: the word floor takes all four drops
+    word_drops   = n_drop_word;
+    bucket_drops = n_drop_bucket;
+    for (int k = 0; k < 8; k++) begin
+      resolve_store(0, seq_w[k]);
+      if (k >= 4) expect_word_floor(0, 1'b1, word_w, seq_w[k-4], $sformatf("W%0d evicts W%0d", k, k - 4));
+      expect_bucket_floor(0, word_w, 1'b0, 0, $sformatf("W%0d resolved", k));
+    end
+    expect_ways(0, word_w, '{seq_w[7], seq_w[6], seq_w[5], seq_w[4]}, "bucket of W full");
+    if (n_drop_word != word_drops + 4 || n_drop_bucket != bucket_drops) fail("drops of W not all on the word floor");
+    expect_read(0, word_x, 1'b0, "load of X beside W's word floor");
+    expect_read(0, word_w, 1'b1, "load of W");
+    expect_read(0, word_alias, 1'b1, "load of a word with W's bucket and partial tag");
+    expect_read(1, word_w, 1'b0, "load of W by the other thread");
+
+    // X0 refused by the full bucket while the word floor holds W: bucket floor
+    resolve_store(0, seq_x0);
+    expect_ways(0, word_w, '{seq_w[7], seq_w[6], seq_w[5], seq_w[4]}, "X0 refused");
+    expect_bucket_floor(0, word_w, 1'b1, seq_x0, "X0 refused");
+    expect_word_floor(0, 1'b1, word_w, seq_w[3], "X0 refused");
+    expect_read(0, word_x, 1'b1, "load of X over the bucket floor");
+
+    // W4..W7 flushed: the bucket empties, the floors stay
+    flush_youngest(4);
+    expect_ways(0, word_w, {}, "bucket of W after the flush");
+    expect_bucket_floor(0, word_w, 1'b1, seq_x0, "after the flush");
+    expect_word_floor(0, 1'b1, word_w, seq_w[3], "after the flush");
+
+    // Xo below both floors is refused, Z0 below the word floor of another
+    // bucket enters, Wn above both enters
+    resolve_store(0, seq_xo);
+    expect_ways(0, word_w, {}, "Xo below both floors");
+    expect_bucket_floor(0, word_w, 1'b1, seq_x0, "Xo below both floors");
+    resolve_store(0, seq_z0);
+    expect_ways(0, word_z, '{seq_z0}, "Z0 below the word floor of another bucket");
+    alloc_store(0, word_w, seq_wq);
+    alloc_store(0, word_w, seq_wn);
+    passes = n_floor_pass;
+    resolve_store(0, seq_wn);
+    expect_ways(0, word_w, '{seq_wn}, "Wn above both floors");
+    if (n_floor_pass != passes + 1) fail("Wn not counted as a store past the floors");
+
+    // the drain passes X0: the bucket floor goes, the word floor stays
+    for (int k = 0; k < 3; k++) drain_oldest(0);
+    idle(1);
+    expect_bucket_floor(0, word_w, 1'b0, 0, "drain past X0");
+    expect_word_floor(0, 1'b1, word_w, seq_w[3], "drain past X0");
+    expect_read(0, word_x, 1'b0, "load of X after the bucket floor");
+
+    // Wo below the word floor alone is refused and raises nothing, Wq above
+    // it enters, Xp below it is refused to the bucket floor
+    resolve_store(0, seq_wo);
+    expect_ways(0, word_w, '{seq_wn}, "Wo below the word floor");
+    expect_word_floor(0, 1'b1, word_w, seq_w[3], "Wo below the word floor");
+    expect_bucket_floor(0, word_w, 1'b0, 0, "Wo below the word floor");
+    resolve_store(0, seq_wq);
+    expect_ways(0, word_w, '{seq_wn, seq_wq}, "Wq above the word floor");
+    resolve_store(0, seq_xp);
+    expect_ways(0, word_w, '{seq_wn, seq_wq}, "Xp below the word floor");
+    expect_bucket_floor(0, word_w, 1'b1, seq_xp, "Xp below the word floor");
+    expect_word_floor(0, 1'b1, word_w, seq_w[3], "Xp below the word floor");
+
+    // Xr is dropped to the bucket floor in the cycle that the drain passes
+    // Xp: the set wins over the release
+    drain_oldest(0);
+    set_passed = n_set_passed;
+    d_resolve_thread = 0;
+    d_resolve_seq    = seq_xr;
+    step();
+    drain_oldest(0);
+    idle(2);
+    if (n_set_passed != set_passed + 1) fail("Xr not dropped in the cycle of Xp's drain");
+    expect_bucket_floor(0, word_w, 1'b1, seq_xr, "drop and release of the bucket floor in one cycle");
+    drain_oldest(0);
+    idle(1);
+    expect_bucket_floor(0, word_w, 1'b0, 0, "drain past Xr");
+
+    // V0 is evicted in the cycle that the drain passes W3: V takes over
+    // the word floor, whose set wins over its release
+    for (int k = 0; k < 5; k++) alloc_store(0, word_v, seq_v[k]);
+    for (int k = 0; k < 4; k++) resolve_store(0, seq_v[k]);
+    for (int k = 0; k < 3; k++) drain_oldest(0);
+    take_overs = n_word_take_over;
+    d_resolve_thread = 0;
+    d_resolve_seq    = seq_v[4];
+    step();
+    drain_oldest(0);
+    idle(2);
+    if (n_word_take_over != take_overs + 1) fail("V0 did not take over the passed word floor");
+    expect_word_floor(0, 1'b1, word_v, seq_v[0], "word floor taken over by V");
+    expect_bucket_floor(0, word_v, 1'b0, 0, "word floor taken over by V");
+    expect_read(0, word_w, 1'b0, "load of W after the take-over");
+    expect_read(0, word_v, 1'b1, "load of V after the take-over");
+
+    while (live[0].size() > 0) drain_oldest(0);
+    idle(3);
+    expect_word_floor(0, 1'b0, word_v, 0, "after every drain");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A bucket floor beside a word floor of another bucket, and a flushed drop
+  // ---------------------------------------------------------------------------
+  task automatic run_floors();
+    logic [WORD_ADDR_W-1:0] word_u;
+    logic [WORD_ADDR_W-1:0] word_v;
+    logic [WORD_ADDR_W-1:0] word_y;
+    int                     avoid[$];
+    int                     seq_uo, seq_un, seq_again, seq_next;
+    int                     seq_u[5];
+    int                     seq_v[5];
+    int                     seq_y[5];
+    int                     refusals;
+
+    word_u = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_u));
+    word_v = fresh_word(avoid);
+    avoid.push_back(set_of(0, word_v));
+    word_y = fresh_word(avoid);
+    check_word_pair(word_u, other_ptag_word(word_u), 1'b0, "other word of U");
+    check_word_pair(word_v, other_ptag_word(word_v), 1'b0, "other word of V");
+
+    // program order: Uo V0..V4 U0..U4
+    alloc_store(0, word_u, seq_uo);
+    for (int k = 0; k < 5; k++) alloc_store(0, word_v, seq_v[k]);
+    for (int k = 0; k < 5; k++) alloc_store(0, word_u, seq_u[k]);
+
+    // V0 to the word floor, then U0 to its bucket floor
+    for (int k = 0; k < 5; k++) resolve_store(0, seq_v[k]);
+    expect_word_floor(0, 1'b1, word_v, seq_v[0], "V0 evicted");
+    for (int k = 0; k < 5; k++) resolve_store(0, seq_u[k]);
+    expect_bucket_floor(0, word_u, 1'b1, seq_u[0], "U0 evicted beside V's word floor");
+    expect_word_floor(0, 1'b1, word_v, seq_v[0], "U0 evicted beside V's word floor");
+
+    // U1..U4 flushed; Uo below the bucket floor alone is refused, Un above
+    // it enters
+    flush_youngest(4);
+    expect_ways(0, word_u, {}, "bucket of U after the flush");
+    refusals = n_refuse_floor;
+    resolve_store(0, seq_uo);
+    expect_ways(0, word_u, {}, "Uo below the bucket floor");
+    expect_bucket_floor(0, word_u, 1'b1, seq_u[0], "Uo below the bucket floor");
+    if (n_refuse_floor != refusals + 1) fail("Uo not refused by the bucket floor");
+    alloc_store(0, word_u, seq_un);
+    resolve_store(0, seq_un);
+    expect_ways(0, word_u, '{seq_un}, "Un above the bucket floor");
+    expect_read(0, word_u, 1'b1, "load of U over its bucket floor");
+    expect_read(0, other_ptag_word(word_u), 1'b1, "load of another word of U's bucket");
+    expect_read(0, word_v, 1'b1, "load of V over the word floor");
+    expect_read(0, other_ptag_word(word_v), 1'b0, "load of another word of V's bucket");
+
+    // Y0 dropped to its bucket floor, then flushed with Y1..Y4: the floor
+    // stays, and the store that takes Y0's tag is refused by it
+    for (int k = 0; k < 5; k++) alloc_store(0, word_y, seq_y[k]);
+    for (int k = 0; k < 5; k++) resolve_store(0, seq_y[k]);
+    expect_bucket_floor(0, word_y, 1'b1, seq_y[0], "Y0 evicted");
+    flush_youngest(5);
+    expect_ways(0, word_y, {}, "bucket of Y after the flush");
+    expect_bucket_floor(0, word_y, 1'b1, seq_y[0], "Y0 flushed");
+    alloc_store(0, word_y, seq_again);
+    if (seq_again != seq_y[0]) fail("the store after the flush does not take Y0's tag");
+    alloc_store(0, word_y, seq_next);
+    resolve_store(0, seq_again);
+    expect_ways(0, word_y, {}, "store with Y0's tag");
+    resolve_store(0, seq_next);
+    expect_ways(0, word_y, '{seq_next}, "store above the flushed floor");
+
+    while (live[0].size() > 0) drain_oldest(0);
+    idle(3);
+    expect_bucket_floor(0, word_y, 1'b0, 0, "after every drain");
+    expect_bucket_floor(0, word_u, 1'b0, 0, "after every drain");
+    expect_word_floor(0, 1'b0, word_v, 0, "after every drain");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1028,14 +1407,15 @@ module tb_nas_sq_sit;
   // ---------------------------------------------------------------------------
   // Two word bits that fold into one filter bit leave the filter bucket as it
   // is, and two filter bits that fold into one table bit leave the table
-  // bucket. Bits 14 and 21 lie above the partial tag, bit 7 inside it.
+  // bucket. Bits 5 and 21 fold into one partial-tag bit, bits 7 and 14 into
+  // two, and bit 0 into none.
   task automatic setup_ptag_words();
     logic [WORD_ADDR_W-1:0] base;
     logic [WORD_ADDR_W-1:0] list[$];
     base = {$urandom(), $urandom()};
     list.push_back(base);
-    list.push_back(base ^ (WORD_ADDR_W'(1) << 14) ^ (WORD_ADDR_W'(1) << 21));
-    list.push_back(base ^ (WORD_ADDR_W'(1) << 7) ^ (WORD_ADDR_W'(1) << 14));
+    list.push_back(alias_word(base));
+    list.push_back(other_ptag_word(base));
     list.push_back(base ^ (WORD_ADDR_W'(1) << 5) ^ (WORD_ADDR_W'(1) << 0));
     for (int k = 1; k < list.size(); k++) begin
       if (set_of(0, list[k]) != set_of(0, base)) fail($sformatf("word %0d left the bucket", k));
@@ -1147,7 +1527,7 @@ module tb_nas_sq_sit;
         shared_words = 2;
         entry_window = 20;
       end
-      "floor", "retag": begin
+      "floor", "word", "floors", "retag": begin
         directed     = 1'b1;
         strict       = 1'b0;
         drain_pct    = 0;
@@ -1172,9 +1552,17 @@ module tb_nas_sq_sit;
         for (int pos = 0; pos < SIT_WAYS; pos++) need($sformatf("inserts at way %0d", pos), n_insert[pos], 4);
         need("evictions", n_evict, 20);
         need("refusals by order", n_refuse_order, 2);
-        if (test_name != "evict") need("entries past the floor", n_floor_pass, 5);
-        if (test_name == "random") need("refusals by the floor", n_refuse_floor, 5);
-        if (test_name == "random") need("reads with the floor set", n_read_floors, 5);
+        if (test_name == "random") begin
+          need("entries past the floor", n_floor_pass, 5);
+          need("refusals by the floor", n_refuse_floor, 5);
+          need("reads with the floor set", n_read_floors, 5);
+          need("drops to the word floor", n_drop_word, 20);
+          need("drops to a bucket floor", n_drop_bucket, 20);
+          need("word floor take-overs", n_word_take_over, 5);
+          need("floors set as passed", n_set_passed, 5);
+          need("reads set by the word floor alone", n_read_word, 20);
+          need("reads of another word of the word floor's bucket", n_read_word_other, 20);
+        end
       end
       "flush": need("stores flushed in the update stage", n_flush_update, 5);
       "reuse": need("entries reused", n_reuse, 50);
@@ -1182,6 +1570,8 @@ module tb_nas_sq_sit;
       "b2b": begin
         need("updates of one bucket in a row", n_b2b, 1000);
         need("evictions", n_evict, 100);
+        need("drops to the word floor", n_drop_word, 100);
+        if (n_drop_bucket != 0) fail($sformatf("%0d drops of the only word went to the bucket floor", n_drop_bucket));
       end
       "ptag": begin
         need("buckets seen with two partial tags", n_ptag_mixed, 100);
@@ -1228,6 +1618,7 @@ module tb_nas_sq_sit;
     d_resolve_seq = -1;
     d_drain       = 1'b0;
     d_read        = 1'b0;
+    d_flush_count = 0;
     model_reset();
 
     rst_n                 = 1'b0;
@@ -1259,6 +1650,8 @@ module tb_nas_sq_sit;
 
     case (test_name)
       "floor": run_floor();
+      "word": run_word();
+      "floors": run_floors();
       "retag": run_retag();
       default: repeat (run_cycles) step();
     endcase
@@ -1274,6 +1667,10 @@ module tb_nas_sq_sit;
     $display("entries past the floor %0d, floors dropped %0d, buckets found full %0d, buckets with two partial tags %0d",
              n_floor_pass, n_floor_drop, n_full_seen, n_ptag_mixed);
     $display("reads %0d with %0d valid ways, %0d with the floor set", n_reads, n_read_hits, n_read_floors);
+    $display("drops to the word floor %0d, to a bucket floor %0d, word floor take-overs %0d, floors set as passed %0d",
+             n_drop_word, n_drop_bucket, n_word_take_over, n_set_passed);
+    $display("reads set by the word floor alone %0d, reads of another word of the word floor's bucket %0d",
+             n_read_word, n_read_word_other);
     if (errors == 0 && n_update > 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s", test_name);
     $finish;
