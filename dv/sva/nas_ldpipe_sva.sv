@@ -268,7 +268,7 @@ module nas_ldpipe_sva (
   logic                   ways_ordered;
 
   wire unused_word;
-  assign unused_word = ^{c2_word_q[WORD_ADDR_W-1:SIT_PTAG_LSB+SIT_PTAG_W], c2_word_q[SIT_PTAG_LSB-1:0]};
+  assign unused_word = ^c2_word_q[SIT_PTAG_LSB-1:0];
 
   always_ff @(posedge clk) fp_past_q <= c2_fp_q;
 
@@ -288,7 +288,8 @@ module nas_ldpipe_sva (
   assign decider = c2_walk_go ? c2_walk_fp : c2_fp_q;
 
   always_comb begin
-    load_ptag    = c2_word_q[SIT_PTAG_LSB+:SIT_PTAG_W];
+    // the word address from bit 5 up, folded in three slices
+    load_ptag    = c2_word_q[20:5] ^ c2_word_q[36:21] ^ c2_word_q[52:37];
     ways_ordered = 1'b1;
     for (int w = 0; w < SIT_WAYS; w++) begin
       way_writes[w]      = sq_sit_valid_c2[w] && tag_older(way_tag(w), c2_store_tail_q) &&

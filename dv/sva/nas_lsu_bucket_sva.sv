@@ -3,8 +3,10 @@
 // =============================================================================
 
 // A load whose table bucket holds no older way of its partial tag and bytes,
-// with the thread's floor clear and no SC or AMO of the thread in the SQ, is
-// exempt from the filter wait and reads the L1. That is safe only while no
+// with its floor bit clear and no SC or AMO of the thread in the SQ, is
+// exempt from the filter wait and reads the L1. The floor bit is set by the
+// floor of the load's bucket, or by its thread's word floor when that holds
+// the load's bucket and partial tag. That is safe only while no
 // store counted in its filter read writes one of its bytes. The counted
 // stores are taken as the plain SQ entries that are searched at the load's
 // c1 read, which holds every store of the count and the stores searched in
@@ -112,7 +114,7 @@ module nas_lsu_bucket_sva (
 endmodule
 
 // The rule is judged at the FP compare, also for a walking load, whose ways
-// and floor are the same at its FP1 compare. A load that traps reads no table
+// and floor bit are the same at its FP1 compare. A load that traps reads no table
 // bucket, so it is left out.
 bind nas_lsu nas_lsu_bucket_sva u_bucket_sva (
     .clk                (clk),

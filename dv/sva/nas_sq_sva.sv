@@ -1069,7 +1069,13 @@ module nas_sq_sit_sva (
     sit_way_mask,
     sit_way_ptag,
     sit_upd_valid,
-    sit_upd_idx
+    sit_upd_idx,
+    sit_floor_valid,
+    sit_floor_tag,
+    sit_word_valid,
+    sit_word_bucket,
+    sit_word_ptag,
+    sit_word_tag
 );
 
 `include "nas_params.vh"
@@ -1099,6 +1105,12 @@ module nas_sq_sit_sva (
   input logic [SLOTS*SIT_PTAG_W-1:0]           sit_way_ptag;
   input logic                                  sit_upd_valid;
   input logic [SQ_IDX_W-1:0]                   sit_upd_idx;
+  input logic [SETS-1:0]                       sit_floor_valid;
+  input logic [SETS*TAG_W-1:0]                 sit_floor_tag;
+  input logic [NAS_THREADS-1:0]                sit_word_valid;
+  input logic [NAS_THREADS*SIT_IDX_W-1:0]      sit_word_bucket;
+  input logic [NAS_THREADS*SIT_PTAG_W-1:0]     sit_word_ptag;
+  input logic [NAS_THREADS*TAG_W-1:0]          sit_word_tag;
 
   function automatic logic tag_older(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b);
     logic [TAG_W-1:0] diff;
@@ -1114,6 +1126,11 @@ module nas_sq_sit_sva (
       folded[bit_pos%SIT_IDX_W] ^= bucket[bit_pos];
     end
     return int'(thread) * SIT_BUCKETS + int'(folded);
+  endfunction
+
+  // partial tag: the word address from bit 5 up, folded in three slices
+  function automatic logic [15:0] ptag_of(input logic [52:5] word);
+    return word[20:5] ^ word[36:21] ^ word[52:37];
   endfunction
 
   // ===========================================================================
@@ -1149,20 +1166,43 @@ module nas_sq_sit_sva (
     end
   end
 
+  // The table registers the address write of a plain store and writes the
+  // bucket one cycle later, so a store is out of the table and its floors
+  // for exactly the cycle in which its update is registered.
+  logic plain_write;
+
+  assign plain_write = addr_wr_a2 && !addr_trap_a2 &&
+                       !((int'(addr_wr_idx_a2) < SQ_ENTRIES) && amo_sq_atomic[addr_wr_idx_a2]);
+
+  a_update_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plain_write |=> sit_upd_valid && (sit_upd_idx == $past(addr_wr_idx_a2)));
+
+  a_update_only_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sit_upd_valid |-> $past(plain_write));
+
   // ===========================================================================
   // Every store of a bucket outside its ways is older than each way
   // ===========================================================================
-  // A store whose update is still registered is not in the table yet.
+  // A store whose update is still registered is not in the table yet. A
+  // store outside the ways is not younger than its bucket's floor, or than
+  // its thread's word floor when that holds its bucket and partial tag.
   for (genvar e = 0; e < SQ_ENTRIES; e++) begin : g_entry
     logic [TAG_W-1:0] tag;
+    int               set;
     int               base;
+    int               thread;
     logic             counted;
     logic             in_way;
     logic             below;
+    logic             bucket_cover;
+    logic             word_cover;
 
     always_comb begin
       tag     = entry_tag[e*TAG_W+:TAG_W];
-      base    = set_of(entry_thread[e*TID_W+:TID_W], entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W]) * SIT_WAYS;
+      thread  = int'(entry_thread[e*TID_W+:TID_W]);
+      set     = set_of(entry_thread[e*TID_W+:TID_W], entry_bucket[e*FILTER_IDX_W+:FILTER_IDX_W]);
+      base    = set * SIT_WAYS;
       counted = entry_valid[e] && has_addr[e] && !entry_trap[e] && !amo_sq_atomic[e] &&
                 !(sit_upd_valid && (sit_upd_idx == SQ_IDX_W'(e)));
       in_way  = 1'b0;
@@ -1177,10 +1217,18 @@ module nas_sq_sit_sva (
           end
         end
       end
+      bucket_cover = sit_floor_valid[set] && !tag_older(sit_floor_tag[set*TAG_W+:TAG_W], tag);
+      word_cover   = sit_word_valid[thread] &&
+                     (int'(sit_word_bucket[thread*SIT_IDX_W+:SIT_IDX_W]) == set % SIT_BUCKETS) &&
+                     (sit_word_ptag[thread*SIT_PTAG_W+:SIT_PTAG_W] == ptag_of(entry_addr[e*WORD_ADDR_W+SIT_PTAG_LSB+:48])) &&
+                     !tag_older(sit_word_tag[thread*TAG_W+:TAG_W], tag);
     end
 
     a_outside_older :
     assert property (@(posedge clk) disable iff (!rst_n) counted && !in_way |-> below);
+
+    a_outside_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) counted && !in_way |-> bucket_cover || word_cover);
   end
 
   // ===========================================================================
@@ -1231,7 +1279,7 @@ module nas_sq_sit_sva (
                 (set_of(entry_thread[int'(idx)*TID_W+:TID_W],
                         entry_bucket[int'(idx)*FILTER_IDX_W+:FILTER_IDX_W]) == SET) &&
                 (entry_mask[int'(idx)*MASK_W+:MASK_W] == sit_way_mask[slot*MASK_W+:MASK_W]) &&
-                (entry_addr[int'(idx)*WORD_ADDR_W+SIT_PTAG_LSB+:SIT_PTAG_W] ==
+                (ptag_of(entry_addr[int'(idx)*WORD_ADDR_W+SIT_PTAG_LSB+:48]) ==
                  sit_way_ptag[slot*SIT_PTAG_W+:SIT_PTAG_W]);
     end
 

@@ -100,8 +100,8 @@ module tb_nas_ldpipe;
   wire  [TID_W-1:0]                  ldp_wait_hint_thread_c4;
   wire  [DIST_W-1:0]                 ldp_wait_hint_dist_c4;
 
-  // store index table ways and thread floor of the load in c2, held over
-  // its walk
+  // store index table ways and floor bit of the load in c2, held over its
+  // walk
   logic [SIT_WAYS-1:0]               sq_sit_valid_c2;
   logic [SIT_WAYS*SQ_IDX_W-1:0]      sq_sit_idx_c2;
   logic [SIT_WAYS*TAG_W-1:0]         sq_sit_tag_c2;
@@ -389,8 +389,9 @@ module tb_nas_ldpipe;
   // ===========================================================================
   // Store index table ways
   // ===========================================================================
-  function automatic bit [SIT_PTAG_W-1:0] ptag_of(bit [PA_W-1:0] addr);
-    return addr[WORD_OFS_W+SIT_PTAG_LSB+:SIT_PTAG_W];
+  // the word address (PA bits 55 to 3) from bit 5 up, folded in three slices
+  function automatic bit [15:0] ptag_of(bit [PA_W-1:0] addr);
+    return addr[23:8] ^ addr[39:24] ^ addr[55:40];
   endfunction
 
   // valid, older than the load, of its partial tag and with one of its bytes
@@ -440,8 +441,8 @@ module tb_nas_ldpipe;
     return f >= 0 && !ways_between(r, f, 1'b0);
   endfunction
 
-  // no way older than the load writes its bytes, the floor is clear and the
-  // thread has no SC or AMO in the SQ
+  // no way older than the load writes its bytes, the floor bit is clear and
+  // the thread has no SC or AMO in the SQ
   function automatic bit bucket_clear_ref(ld_rec_t r);
     for (int w = 0; w < SIT_WAYS; w++) if (way_writes(r, w)) return 1'b0;
     return 1'b1;
@@ -824,7 +825,7 @@ module tb_nas_ldpipe;
       else count_way_exempt(c2r, $clog2(c2r.fp), ftag, as_way);
     end
     // a load that takes no bytes from a store, exempt by its bucket or held
-    // by the floor or an SC or AMO
+    // by the floor bit or an SC or AMO
     if (exp && !c2r.trap && !n3.full && sq_filt_cnt_c2 != 0 && stores_left && bucket_clear_ref(c2r)) begin
       if (bucket_exempt_ref(c2r)) cnt_bucket_exempt++;
       else if (c2r.floor) cnt_bucket_floor++;
