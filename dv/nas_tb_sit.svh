@@ -673,10 +673,10 @@
       return f[4:0] ^ {3'b000, f[6:5]};
     endfunction
 
-    function bit [5:0] partial_tag(bit [63:0] a);
+    function bit [15:0] partial_tag(bit [63:0] a);
       bit [52:0] w;
       w = word_address(a);
-      return w[10:5];
+      return w[20:5] ^ w[36:21] ^ w[52:37];
     endfunction
 
     function bit [63:0] fair_pc(int t);
@@ -687,14 +687,15 @@
       return env.line_base(1'b0, t, 200);
     endfunction
 
-    // X flips word-address bits 0 and 14, X2 bits 1 and 15: the same filter
-    // slice bit twice, so the filter bucket and the partial tag stay Y's
+    // X flips word-address bits 5, 12, 21 and 28, X2 bits 6, 13, 22 and 29:
+    // each filter slice bit and each tag bit twice, so the filter bucket and
+    // the partial tag stay Y's
     function bit [63:0] fair_store_word(int t, int k);
       bit [63:0] y;
       y = fair_load_word(t);
       case (k)
-        0:       return y ^ (64'd1 << 4) ^ (64'd1 << 18);
-        1:       return y ^ (64'd1 << 3) ^ (64'd1 << 17);
+        0:       return y ^ (64'd1 << 8) ^ (64'd1 << 15) ^ (64'd1 << 24) ^ (64'd1 << 31);
+        1:       return y ^ (64'd1 << 9) ^ (64'd1 << 16) ^ (64'd1 << 25) ^ (64'd1 << 32);
         2:       return y + 64'h200;
         default: return y + 64'h100;
       endcase
