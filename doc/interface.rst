@@ -506,23 +506,45 @@ Item           Definition
 Filter bucket  ``f`` (7 bits), the XOR of ``w[6:0]``, ``w[13:7]`` and every
                further 7-bit slice of ``w``, the last one padded with zeros
 Table bucket   ``f[4:0] ^ {3'b000, f[6:5]}`` (5 bits)
-Partial tag    ``w[10:5]`` (6 bits)
+Partial tag    ``w[20:5] ^ w[36:21] ^ w[52:37]`` (16 bits)
 =============  ==============================================================
 
-Stores of one word therefore share a bucket and a partial tag. A bucket holds
-the four youngest such stores. A store whose address resolves after a
-younger, undrained store of its thread was dropped from the table, and which
-would be older than every store its bucket holds, may be left out. A store
-leaves the table when its drain is acknowledged or a flush removes it.
+Stores of one word therefore share a bucket and a partial tag. Two words of
+one aligned 16 MiB region never share both, because equal partial tags give
+them equal bits ``w[20:5]``, and their table buckets then differ by the XOR
+of their bits ``w[4:0]``. Words further apart can share both.
+
+A bucket holds the four youngest such stores. A store leaves the table when
+its drain is acknowledged or a flush removes it. The table takes the address
+of a store in the third cycle after its transfer on the store-operand port,
+in the order of the transfers, and treats a store whose drain is
+acknowledged in the same cycle as no longer held. A load whose L1 request is
+in a later cycle sees the result. When the bucket of the store holds four
+stores and at least one of them is older than it, the store is held and the
+oldest of the four is dropped. When all four are younger, the store itself
+is dropped. A store that would be older than every store its bucket holds is
+left out when a store of its bucket that was dropped or left out before is
+younger than it and has not drained.
+
+Each thread has a floor for every table bucket and one word floor. A store
+that is dropped or left out goes to the word floor of its thread when that
+floor is free or holds the store's bucket and partial tag, and to the floor
+of its bucket otherwise. The word floor is free before it takes its first
+store, and again from the cycle after every store it has taken has drained.
+It holds the bucket and partial tag of the store that it takes while free.
+In these rules a store that a flush removed is taken as younger than the
+store that takes its place in program order, and as not drained until that
+store has drained.
 
 The second compared store is the youngest store of the load's bucket that is
 older than the load, is not the first predicted store, has the load's
 partial tag and writes at least one of the load's bytes. Where there is
 none, it is the second predicted store. Two words of one bucket with equal
-partial tags are not told apart, so the store chosen can be at another word.
-It is then compared like any other store, and the load reads the L1. A store
-drained before the cycle of the load's L1 request, one removed by a flush,
-an SC and an AMO are never chosen by address.
+partial tags, which lie in different 16 MiB regions, are not told apart, so
+the store chosen can be at another word. It is then compared like any other
+store, and the load reads the L1. A store drained before the cycle of the
+load's L1 request, one removed by a flush, an SC and an AMO are never chosen
+by address.
 
 A load may also find that older stores of its thread which have finished
 their ordering check, but have not drained, may write its word. The block
@@ -541,15 +563,17 @@ bytes from a store does not wait in case 5:
    and writes one of the load's bytes, and the thread has no SC or AMO in
    the SQ.
 5. No store held by the load's table bucket that is older than the load has
-   the load's partial tag and writes one of the load's bytes, every store of
-   the thread that the table dropped or left out has drained, and the thread
-   has no SC or AMO in the SQ.
+   the load's partial tag and writes one of the load's bytes, no store that
+   went to the floor of that bucket, or to the word floor of the thread with
+   the load's bucket and partial tag, still counts, and the thread has no SC
+   or AMO in the SQ.
 
 Case 5 is judged on the table as it stands in the cycle of the load's L1
 request, also for a load that compares a second store. A dropped or left-out
-store counts there until the cycle after its drain ack, and one that a flush
-removed counts until the store of its thread that takes its place in program
-order has drained.
+store counts there from the cycle after the table drops it or leaves it out
+up to and including the cycle after its drain ack. For a store that a flush
+removed, the drain ack of the store of its thread that takes its place in
+program order is taken instead.
 
 A load that waits for the filter names the youngest store of its table bucket
 that is older than the load, has the load's partial tag, writes one of its
@@ -567,10 +591,10 @@ wait for the filter in more than one instance.
 Each load pipe makes at most one store-queue address comparison per cycle,
 in either slot. The table's partial-tag matches are not store-queue address
 comparisons. A load's partial tag is matched against the up to four stores
-of its table bucket, and the matches choose the second compared store, the
-stores that count for cases 4 and 5 above and the hint. They never decide a
-forward, and ``ldp_sq_cmp_event``, ``CNT_SQ_CMP0`` and ``CNT_SQ_CMP1`` do
-not count them.
+of its table bucket and against the word floor of its thread, and the
+matches choose the second compared store, the stores that count for cases 4
+and 5 above and the hint. They never decide a forward, and
+``ldp_sq_cmp_event``, ``CNT_SQ_CMP0`` and ``CNT_SQ_CMP1`` do not count them.
 
 5.3 Coherence
 -------------
