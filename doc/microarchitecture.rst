@@ -174,29 +174,35 @@ valid        1      The way names a store
 index        6      SQ index of the store
 tag          7      SQ tag of the store, with its wrap bit
 mask         8      Byte mask of the store within its word
-partial tag  6      Word-address bits 10 to 5 of the store (``SIT_PTAG_LSB``,
-                    ``SIT_PTAG_W``)
+partial tag  16     XOR fold of the store's word address from bit 5 up,
+                    ``w[20:5] ^ w[36:21] ^ w[52:37]`` (``sit_ptag``,
+                    ``SIT_PTAG_LSB``, ``SIT_PTAG_W``)
 ===========  =====  ==========================================================
 
-Stores of one word have the same bucket and the same partial tag, so two ways
-of a bucket with different partial tags name stores of different words. The
-valid ways of a bucket are in age order by their stored tags: of two valid
-ways, the one with the lower number holds the younger store, so the youngest
-valid way has the lowest number. Valid ways need not be packed, because a
-drain or a flush can clear a way below a valid one. The 256 ways of the two
-threads take 7,168 flops, and each thread adds a copy of its store tail and
-a floor.
+Stores of one word have the same bucket and the same partial tag, so two
+ways of a bucket with different partial tags name stores of different words.
+Two words of one aligned 16 MiB region with equal partial tags have equal
+bits ``w[20:5]``, and their table buckets then differ by the XOR of their
+bits ``w[4:0]``. Two ways of one bucket with equal partial tags therefore
+name one word unless their words lie in different 16 MiB regions. The valid
+ways of a bucket are in age order by their stored tags: of two valid ways,
+the one with the lower number holds the younger store, so the youngest valid
+way has the lowest number. Valid ways need not be packed, because a drain or
+a flush can clear a way below a valid one. The 256 ways of the two threads
+hold 9,728 flops. Each thread adds a copy of its store tail (7 bits), a
+floor for each of its 32 buckets (valid and tag, 8 bits) and a word floor
+(valid, bucket, partial tag and tag, 29 bits), 584 flops for both threads.
 
-The table is written from the a2 address write of a plain store. The write
-is registered, and in the next cycle the update reads the four ways of its
-own bucket, counts a way released in the same cycle as empty, orders the
-store against the valid ways by tag and writes the bucket back packed. It
-reads no SQ entry. A store is therefore in the table two cycles after its
-address write, and its pre-commit search counts it in the filter three
-cycles after the write at the earliest. The update reads and writes its
-bucket in one cycle, so two address writes to one bucket in consecutive
-cycles need no bypass. The outcomes of an update are given in the following
-table.
+The table is written from the a2 address write of a plain store, whose
+partial tag is folded from the word address in a2. The write is registered,
+and in the next cycle the update reads the four ways of its own bucket,
+counts a way released in the same cycle as empty, orders the store against
+the valid ways by tag and writes the bucket back packed. It reads no SQ
+entry. A store is therefore in the table two cycles after its address write,
+and its pre-commit search counts it in the filter three cycles after the
+write at the earliest. The update reads and writes its bucket in one cycle,
+so two address writes to one bucket in consecutive cycles need no bypass.
+The outcomes of an update are given in the following table.
 
 =========================================  ===================================
 Bucket before the update                   Outcome
@@ -205,8 +211,11 @@ The store is younger than at least one     The store enters at its age
 valid way                                  position. When all four ways were
                                            valid, the oldest is evicted.
 The store is older than every valid way,   The store enters as the oldest way
-and a way is free                          when it is younger than the floor,
-                                           and is refused otherwise
+and a way is free                          when it is younger than the floor
+                                           of its bucket and, while the word
+                                           floor of its thread holds the
+                                           bucket, younger than the word
+                                           floor. It is refused otherwise.
 All four ways are valid and the store is   The store is refused
 older than each of them
 =========================================  ===================================
@@ -222,42 +231,68 @@ would look live again and match a new store at the same SQ index and tag.
 The table keeps its own copy of each thread's store tail from the allocation
 tags and the count of entries a flush removes, as ``nas_alloc`` does.
 
-The floor of a thread is the tag of the youngest store that the table has
-evicted or refused, and it is dropped once the drain passes it, which is
-checked in every cycle. The floor applies only to a store that would become
-the oldest valid way of its bucket. Without it, a flush or a drain that
+A store that the table evicts or refuses is dropped to a floor. Each thread
+has a floor for every bucket and one word floor. A floor holds the tag of
+the youngest store it took, and the word floor also holds the bucket and
+partial tag of the store it took while free. A dropped store goes to the
+word floor of its thread when that floor is free or holds the store's bucket
+and partial tag, and to the floor of its bucket otherwise. An evicted store
+is the oldest way, whose stored tag and partial tag are used. The thread's
+drain point (``alloc_sq_head_tag``) is compared with every floor in every
+cycle. A floor still reads as set in the cycle after the drain ack of its
+youngest store and is clear from the next cycle unless a drop sets it again,
+so its tag never wraps against live stores. The word floor is free when it
+has never been set, and from the cycle after that ack. A store that a flush
+removed keeps its floor until the store that takes its place in program
+order has drained.
+
+The floors apply only to a store that would become the oldest valid way of
+its bucket. Such a store is checked against the floor of its bucket and,
+while the word floor of its thread holds the bucket, against the word floor.
+Every dropped store of the bucket that has not drained is no younger than
+one of these two tags, because the word floor takes a store of another
+bucket only when it is free. Without the check, a flush or a drain that
 empties ways would let an older store enter below a younger store of the
-bucket that was evicted before, and a load forwarding from the older one
+bucket that was dropped before, and a load forwarding from the older one
 could skip a filter wait it needs. A store younger than some valid way needs
 no such check, because every store outside the ways is older than that way
-and so older than the store. With these rules every resolved, undrained plain
-store of a bucket outside its ways is older than every valid way of the
-bucket, which the bound checker asserts in every test. The floor is per
-thread, so a store that resolves after a younger store of another bucket was
-evicted can be refused although it is among the four youngest of its own
-bucket. The table then misses that store, which costs a forward or an
-exemption and never a value. While the floor of a thread is set, no load of
-the thread is exempt by the bucket rule of Section 6.
+and so older than the store. With these rules every resolved, undrained
+plain store of a bucket outside its ways is older than every valid way of
+the bucket, which the bound checker asserts in every test. The floors are
+per bucket, so a store is refused by a floor only after a younger store of
+its own bucket was dropped. The table then misses that store, which costs a
+forward or an exemption and never a value.
+
+While the floor of a bucket is set, no load of the bucket is exempt by the
+bucket rule of Section 6, and while the word floor is set, no load of its
+bucket and partial tag is. A word that is stored over and over in one bucket
+goes to the word floor, so the loads of the other words of the bucket stay
+exempt. A drop of another word while the word floor is taken sets the floor
+of its bucket.
 
 Each load pipe reads the four ways of its bucket in c1 with the filter read
 (``ldp_filt_*_c1``) and registers them (``sq_sit_*_c2``), together with the
-floor of the load's thread (``sq_sit_floor_c2``). The registers hold while
-the pipe reads nothing, so a walking load keeps its ways and floor for the
-second compare. In c2 each way is judged against the load: valid, older than
-the load by its store tail, the load's partial tag, a mask that shares a
-byte with the load's, and whether it names the FP or FP1 entry. These are at
-most four 6-bit tag matches and byte-lane ANDs on the table's own copy, and
-none of them is an SQ address comparison. In the first c2 cycle of a walk
-the candidate is the youngest way that is valid, older than the load, not
-the FP store, has the load's partial tag and shares a byte with the load.
-Its one-hot index and stored tag are registered, and with no such way the
-second compare takes FP1. The second compare applies every check of the FP
-compare (thread, age, completed, never an SC or AMO) and also requires the
-entry to hold the stored tag, so a way whose entry was drained, flushed or
-reused costs only the forward. The partial tags and masks only choose a
-candidate and rule ways of other words or other bytes out. A forward is
-decided by the one SQ address comparison alone. ``ldp_hint_event`` is high
-in the cycle of a compare of a candidate from the table.
+load's floor bit (``sq_sit_floor_c2``). The floor bit is set by the floor of
+the load's bucket, or by the word floor of the load's thread when it holds
+the load's bucket and the partial tag folded from the load's c1 address. The
+registers hold while the pipe reads nothing, so a walking load keeps its
+ways and floor bit for the second compare. The pipe folds the load's partial
+tag from the same address and registers it (``c2_ptag_q``). In c2 each way
+is judged against the load: valid, older than the load by its store tail,
+the load's partial tag, a mask that shares a byte with the load's, and
+whether it names the FP or FP1 entry. These are at most four 16-bit tag
+matches and byte-lane ANDs on the table's own copy, and none of them is an
+SQ address comparison. In the first c2 cycle of a walk the candidate is the
+youngest way that is valid, older than the load, not the FP store, has the
+load's partial tag and shares a byte with the load. Its one-hot index and
+stored tag are registered, and with no such way the second compare takes
+FP1. The second compare applies every check of the FP compare (thread, age,
+completed, never an SC or AMO) and also requires the entry to hold the
+stored tag, so a way whose entry was drained, flushed or reused costs only
+the forward. The partial tags and masks only choose a candidate and rule
+ways of other words or other bytes out. A forward is decided by the one SQ
+address comparison alone. ``ldp_hint_event`` is high in the cycle of a
+compare of a candidate from the table.
 
 The update (path group ``sit_update``), the read from the c1 address
 (``sit_read``) and the candidate choice with the exemption (``sit_choice``)
@@ -605,9 +640,10 @@ Signal                        Meaning
 ``sq_filt_cnt_c2[p]``         Filter count of the bucket read in c1
 ``sq_sit_*_c2[p]``            Valid, SQ index, tag, byte mask and partial
                               tag of the four ways of the store index
-                              table's bucket read in c1, and the floor of
-                              the load's thread (``sq_sit_floor_c2[p]``),
-                              held while the pipe reads nothing
+                              table's bucket read in c1, and the floor bit
+                              of the load's bucket and word
+                              (``sq_sit_floor_c2[p]``), held while the pipe
+                              reads nothing
 ``sq_search_ptr[t]``          Tag of the next store of thread ``t`` to be
                               pre-commit searched
 ``sq_rsearch_*``              Resolution search (thread, tag, word address,
@@ -885,8 +921,10 @@ FP compare.
 
 A load is also exempt, whatever its compares found, when no valid way of the
 bucket it read in c1 that is older than the load by its store tail has the
-load's partial tag and writes one of its bytes, the floor of its thread is
-clear, and the thread has no SC or AMO in the SQ. A load that forwards from a
+load's partial tag and writes one of its bytes, its floor bit is clear, and
+the thread has no SC or AMO in the SQ. The floor bit is clear when the floor
+of the load's bucket is clear and the word floor of its thread does not hold
+the load's bucket and partial tag (Section 3.6). A load that forwards from a
 way fails the first condition, so this bucket rule exempts mostly loads that
 take the L1 value. A load can still forward in full from a store whose
 address was written too late for the store to be a way at the load's c1
@@ -900,41 +938,53 @@ following reasons:
 1. Every store counted in the filter was written into the table before it
    was counted (rule 3 above). A trapped store is never searched or counted.
 2. A plain store leaves the ways by its drain ack, by a flush that removes
-   it, or by an eviction. An eviction or a refusal sets the floor, which is
-   dropped only once the drain has passed the youngest store that set it.
-3. The floor is read in the same cycle as the ways.
+   it, or by an eviction. An eviction or a refusal drops the store to a
+   floor with its own bucket and partial tag, which for a store of the
+   load's word are the load's.
+3. A dropped store of the load's word goes either to the floor of the
+   load's bucket or to the word floor. In the first case that floor holds a
+   tag no older than the store's. In the second case the word floor holds
+   the load's bucket and partial tag and a tag no older than the store's,
+   and it takes a store of another bucket or partial tag only after the
+   drain has passed that tag, and with it the store.
+4. A floor is cleared only after the drain has passed its tag, so a floor
+   that took an undrained store is set.
+5. The floors are read in the same cycle as the ways, and an eviction
+   clears the way and sets the floor at the same clock edge.
 
-With the floor clear, every counted plain store of the thread that is older
-than the load and has not drained is therefore a way of its bucket, and one
-that writes a byte of the load's word has the load's partial tag. A store
-that a flush removes is younger than every load the flush leaves. SC and AMO
-are never ways and are ruled out by the atomic term, as for the way
+With the floor bit clear, every counted plain store of the thread that is
+older than the load, has not drained and writes a byte of the load's word is
+therefore a valid way of the load's bucket with the load's partial tag. A
+store that a flush removes is younger than every load the flush leaves. SC
+and AMO are never ways and are ruled out by the atomic term, as for the way
 exemption. The bound checker asserts for every load exempt by the bucket
 rule at its FP compare that no valid, searched plain store of its thread
 that is older than the load and writes one of its bytes at its word was in
 the SQ at its c1 read, and that no SC or AMO of the thread older than the
 load is in the SQ.
 
-The bucket rule makes no SQ address comparison and no table read of its
-own. The floor of the load's thread is read in c1 beside the ways and
-registered with them, and ``amo_thread_atomic`` is a register. In c2 the rule
-is the NOR of the four per-way judgements that already choose the candidate
-and the hint, ANDed with those two registered bits (``c2_bucket_exempt``). It
-joins the exemption beside the forward compare, so nothing is added in
-series with the SQ address comparison. A walking load has the same ways and
-floor at both compares, so the rule is decided at its FP compare. A filter
-wait set there is lifted at the FP1 compare only by a forward, because the
-write into c4 follows the FP compare and a wait lifted without a forward
-would leave the load with no value to write back.
+The bucket rule makes no SQ address comparison and no table read of its own.
+The floor bit is formed in c1 beside the ways, from the floor of the load's
+bucket and a compare of the load's bucket and partial tag with the word
+floor of its thread, and registered with them. ``amo_thread_atomic`` is a
+register. In c2 the rule is the NOR of the four per-way judgements that
+already choose the candidate and the hint, ANDed with those two registered
+bits (``c2_bucket_exempt``). It joins the exemption beside the forward
+compare, so nothing is added in series with the SQ address comparison. A
+walking load has the same ways and floor bit at both compares, so the rule
+is decided at its FP compare. A filter wait set there is lifted at the FP1
+compare only by a forward, because the write into c4 follows the FP compare
+and a wait lifted without a forward would leave the load with no value to
+write back.
 
 Each thread has 128 filter buckets (``FILTER_BUCKETS``). A load that meets a
 count left by stores of other words or other bytes waits only where the
 bucket rule does not apply, that is, when an older way of its table bucket
-has its partial tag and writes one of its bytes, when the floor of its
-thread is set, or when the thread has an SC or AMO in the SQ. The
-``fairness_store_miss`` test of ``make test`` measures the committed-load rate
-of a load stream with one store in five beside a thread that fills its SQ
-share with missing stores.
+has its partial tag and writes one of its bytes, when its floor bit is set,
+or when the thread has an SC or AMO in the SQ. The ``fairness_store_miss``
+test of ``make test`` measures the committed-load rate of a load stream with
+one store in five beside a thread that fills its SQ share with missing
+stores.
 
 A load whose store finished both searches before the load issued is flagged
 by no search, so without another training it would wait for the filter in
@@ -972,11 +1022,13 @@ exempt, raised no training and kept waiting for the filter (the load at PC
 ``0x800000d4`` of ``replay_spill_fill``). A word written by five or more
 stores of one pass still loses its oldest.
 
-Two words of one bucket with the same partial tag are taken as one word. A
-way of such a word can be chosen as the candidate or raise a hint towards an
+Two words of one bucket with the same partial tag are taken as one word.
+Such words lie in different aligned 16 MiB regions (Section 3.6). A way of
+such a word can be chosen as the candidate or raise a hint towards an
 unrelated store, and the next compare then finds another word, so the cost
-is a lost forward or a useless hint and never a wrong value. Such a way can
-also deny the exemption, which costs a filter wait.
+is a lost forward or a useless hint and never a wrong value. Such a way, or
+a word floor that holds the other word, can also deny the exemption, which
+costs a filter wait.
 
 6.1 Search timing
 -----------------
