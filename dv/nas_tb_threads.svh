@@ -46,8 +46,13 @@
     localparam longint    ALIAS_MISSES    = 100;
     localparam bit [63:0] ALIAS_BASE      = 64'h8018_0000;
     localparam bit [63:0] ALIAS_MISS_BASE = 64'h9000_0000;
+    localparam int        LOOP_ALIAS      = 0;
+    localparam int        LOOP_TOTAL      = 1;
+    localparam int        LOOP_PAIR       = 2;
+    localparam int        STEPS           = 5;
 
-    bit                alias_loop;
+    bit                windowed;
+    int                loop_body;
     int                slow_fill_min;
     int                slow_fill_max;
     int                store_thread;
@@ -75,6 +80,19 @@
     longint            store_acked;
     longint            load_refused;
 
+    // load thread's stores and dispatch, per thread alone (0) and beside (1)
+    nas_inst           window_stores[$];
+    longint            held_sum;
+    longint            undrained_sum;
+    longint            ready_low;
+    longint            room_stall;
+    real               step_mean[THREADS][2][STEPS];
+    int                step_stores[THREADS][2];
+    real               held_mean[THREADS][2];
+    real               undrained_mean[THREADS][2];
+    longint            ready_low_cycles[THREADS][2];
+    longint            room_stall_cycles[THREADS][2];
+
     // store stream and loop
     longint            cmpl_at[$];
     longint            cmt_at[$];
@@ -99,7 +117,8 @@
 
     function bit handles(string name);
       return name inside {"pool_corner", "fairness_store_miss", "fairness_store_alias",
-                          "store_stream", "ld_st_loop"};
+                          "fairness_store_total", "fairness_store_pair", "store_stream",
+                          "ld_st_loop"};
     endfunction
 
     // =========================================================================
@@ -116,15 +135,18 @@
       knobs.permille_inv   = 0;
       knobs.permille_flush = 0;
       knobs.pct_late       = 0;
-      alias_loop           = test == "fairness_store_alias";
-      slow_fill_min        = alias_loop ? 40 : 150;
-      slow_fill_max        = alias_loop ? 60 : 200;
-      if (test == "fairness_store_miss" || alias_loop) begin
+      windowed             = test inside {"fairness_store_alias", "fairness_store_total",
+                                          "fairness_store_pair"};
+      loop_body            = test == "fairness_store_total" ? LOOP_TOTAL :
+                             test == "fairness_store_pair"  ? LOOP_PAIR  : LOOP_ALIAS;
+      slow_fill_min        = windowed ? 40 : 150;
+      slow_fill_max        = windowed ? 60 : 200;
+      if (test == "fairness_store_miss" || windowed) begin
         knobs.fill_delay_min = slow_fill_min;
         knobs.fill_delay_max = slow_fill_max;
       end
-      // every L1 request of the aliasing loop hits, also two on one bank
-      if (alias_loop) knobs.pct_bank_replay = 0;
+      // every L1 request of the windowed loops hits, also two on one bank
+      if (windowed) knobs.pct_bank_replay = 0;
       loop_iterations = 150;
     endfunction
 
@@ -162,11 +184,11 @@
     endfunction
 
     // A line of its own for every store, marked absent in the L1. The
-    // aliasing test numbers its lines across both threads, so that no store
-    // meets a line filled for the other thread.
+    // windowed tests number their lines across both threads, so that no
+    // store meets a line filled for the other thread.
     function bit [63:0] missing_line(int t);
       bit [63:0] a;
-      if (alias_loop) begin
+      if (windowed) begin
         a = ALIAS_MISS_BASE + 64'(alias_line) * 64;
         alias_line++;
       end else
@@ -216,9 +238,12 @@
         end
     endfunction
 
-    // ld; ld; lw; sd over four arrays of 256 doublewords, at the same PCs in
-    // every iteration
-    function void add_alias_loop(int t, int iterations);
+    // Loops over arrays of 256 doublewords, at the same PCs in every
+    // iteration:
+    //   alias  ld; ld; lw; sd
+    //   total  ld; ld; lw; ld; ld; sd; sd to one word
+    //   pair   ld; ld; lw; sd; sd
+    function void add_window_loop(int t, int iterations);
       for (int it = 0; it < iterations; it++) begin
         bit [63:0] offset;
         bit [63:0] pc;
@@ -228,7 +253,18 @@
         void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h1000 + offset, pc + 64'd4));
         void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h2000 + offset, pc + 64'd8, 64'h0, 1, 2'd2,
                   1'b1));
-        void'(put(t, KIND_STORE, ALIAS_BASE + 64'h3000 + offset, pc + 64'd12));
+        pc += 64'd12;
+        if (loop_body == LOOP_TOTAL) begin
+          void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h5000 + offset, pc));
+          void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h6000 + offset, pc + 64'd4));
+          pc += 64'd8;
+        end
+        void'(put(t, KIND_STORE, ALIAS_BASE + 64'h3000 + offset, pc));
+        case (loop_body)
+          LOOP_TOTAL: void'(put(t, KIND_STORE, ALIAS_BASE + 64'h4000, pc + 64'd4));
+          LOOP_PAIR:  void'(put(t, KIND_STORE, ALIAS_BASE + 64'h1_0000 + offset, pc + 64'd4));
+          default: ;
+        endcase
         iteration++;
       end
     endfunction
@@ -237,11 +273,11 @@
       for (int i = 0; i < stores; i++) void'(put(t, KIND_STORE, missing_line(t), next_pc(t)));
     endfunction
 
-    // The aliasing test lengthens both programs while it measures, so that
+    // The windowed tests lengthen both programs while they measure, so that
     // neither runs dry inside the window.
     function void extend(int t);
       if (rob.prog[t].size() - rob.disp_ptr[t] >= 128) return;
-      if (t == load_thread) add_alias_loop(t, 64);
+      if (t == load_thread) add_window_loop(t, 64);
       else add_store_misses(t, 64);
     endfunction
 
@@ -301,7 +337,9 @@
       case (test)
         "pool_corner":         pool_sample();
         "fairness_store_miss",
-        "fairness_store_alias": fairness_sample();
+        "fairness_store_alias",
+        "fairness_store_total",
+        "fairness_store_pair": fairness_sample();
         "store_stream":        stream_sample();
         "ld_st_loop":          loop_sample();
         default: ;
@@ -507,14 +545,14 @@
     // For each pair of roles the load thread first runs alone, then again
     // while the store thread holds its whole SQ share with stores whose
     // lines miss and fill slowly. fairness_store_miss runs a load stream to
-    // its end, fairness_store_alias runs the aliasing loop over a fixed
-    // window after a warm-up.
+    // its end, the other three tests run their loop over a fixed window after
+    // a warm-up.
     function void fairness_sample();
       int a;
       int b;
       a = store_thread;
       b = load_thread;
-      if (alias_loop) watch_drains();
+      if (windowed) watch_drains();
       case (stage)
         0: if (quiet()) begin
           store_thread = episode;
@@ -528,12 +566,13 @@
             alone_rate[b] = load_rate();
             alone_ops[b]  = ops_done;
             alone_late[b] = ops_late;
-            add_store_misses(a, alias_loop ? 64 : 90);
+            if (windowed) close_run(b, 0);
+            add_store_misses(a, windowed ? 64 : 90);
             next_stage();
           end
         end
         2: begin
-          if (alias_loop) extend(a);
+          if (windowed) extend(a);
           if (rob.held_sq[a] >= SQ_THREAD_MAX) begin
             start_loads(b);
             share_min[a]    = SQ_ENTRIES;
@@ -548,14 +587,14 @@
         end
         3: begin
           measure_loads(b);
-          if (alias_loop && !window_over) extend(a);
+          if (windowed && !window_over) extend(a);
           if (in_window()) begin
             share_cycles[a]++;
             share_sum[a] += longint'(rob.held_sq[a]);
             if (rob.held_sq[a] < share_min[a]) share_min[a] = rob.held_sq[a];
             if (rob.held_sq[a] > share_max[a]) share_max[a] = rob.held_sq[a];
           end
-          if ((!alias_loop || window_over) && rob.thread_done(b) && l1.drained(b)) begin
+          if ((!windowed || window_over) && rob.thread_done(b) && l1.drained(b)) begin
             shared_rate[b] = load_rate();
             shared_ops[b]  = ops_done;
             shared_late[b] = ops_late;
@@ -567,6 +606,7 @@
           end
         end
         4: if (quiet()) begin
+          if (windowed) close_run(b, 1);
           knobs.fill_delay_min = slow_fill_min;
           knobs.fill_delay_max = slow_fill_max;
           episode++;
@@ -578,38 +618,46 @@
     endfunction
 
     function void start_loads(int t);
-      if (alias_loop) begin
+      if (windowed) begin
         iteration = 0;
-        add_alias_loop(t, 64);
+        add_window_loop(t, 64);
       end else add_load_stream(t, 150);
       window_start = cycle;
       window_over  = 1'b0;
-      loads_done   = 0;
-      ops_done     = 0;
-      ops_late     = 0;
+      loads_done    = 0;
+      ops_done      = 0;
+      ops_late      = 0;
+      held_sum      = 0;
+      undrained_sum = 0;
+      ready_low     = 0;
+      room_stall    = 0;
+      window_stores.delete();
     endfunction
 
-    // The load stream counts from its start to its last load commit, the
-    // aliasing loop over its window, after which its program is cut.
+    // The load stream counts from its start to its last load commit, a loop
+    // over its window, after which its program is cut.
     function bit in_window();
-      if (!alias_loop) return 1'b1;
+      if (!windowed) return 1'b1;
       return cycle >= window_start + ALIAS_WARM &&
              cycle < window_start + ALIAS_WARM + ALIAS_WINDOW;
     endfunction
 
     function void measure_loads(int t);
-      if (alias_loop && window_over) return;
-      if (alias_loop && cycle >= window_start + ALIAS_WARM + ALIAS_WINDOW) begin
+      if (windowed && window_over) return;
+      if (windowed && cycle >= window_start + ALIAS_WARM + ALIAS_WINDOW) begin
         window_over = 1'b1;
         truncate(t);
         return;
       end
-      if (in_window()) count_loads(t);
-      if (alias_loop) extend(t);
+      if (in_window()) begin
+        count_loads(t);
+        if (windowed) watch_dispatch(t);
+      end
+      if (windowed) extend(t);
     endfunction
 
     function real load_rate();
-      if (alias_loop) return real'(loads_done) / real'(ALIAS_WINDOW);
+      if (windowed) return real'(loads_done) / real'(ALIAS_WINDOW);
       return real'(loads_done) / real'(window_end - window_start);
     endfunction
 
@@ -618,7 +666,8 @@
         nas_inst x;
         x = rob.drv_cmt[s];
         if (!committed_now(x) || x.op.thread != t) continue;
-        if (alias_loop) count_operands(x);
+        if (windowed) count_operands(x);
+        if (windowed && x.is_store()) window_stores.push_back(x);
         if (!x.is_load()) continue;
         loads_done++;
         window_end = cycle;
@@ -643,6 +692,55 @@
         if (r.status != ST_ACK) load_refused++;
       end else if (r.status == ST_MISS) store_missed++;
       else if (r.status == ST_ACK) store_acked++;
+    endfunction
+
+    // Undrained stores of the load thread and the cycles in which it offered
+    // nothing, with ready low or with a store next and SQ room 0
+    function void watch_dispatch(int t);
+      int offered;
+      held_sum      += longint'(rob.held_sq[t]);
+      undrained_sum += longint'(l1.cs[t].size()) - longint'(l1.send_ptr[t]);
+      if (vif.disp_ready[t] !== 1'b1) begin
+        ready_low++;
+        return;
+      end
+      offered = 0;
+      for (int s = 0; s < SLOTS; s++)
+        if (rob.drv_op[s] != null && rob.drv_op[s].thread == t) offered++;
+      if (offered == 0 && rob.disp_ptr[t] < rob.prog[t].size() &&
+          rob.prog[t][rob.disp_ptr[t]].kind == KIND_STORE &&
+          rob.room_code(vif.disp_sq_room, t) == 0)
+        room_stall++;
+    endfunction
+
+    // Mean cycles of the stores committed in the window, from dispatch
+    // response to completion, completion to commit, commit to the accepted
+    // drain, that to its ack, and dispatch to ack
+    function void close_run(int t, int run);
+      real sum[STEPS];
+      foreach (sum[k]) sum[k] = 0.0;
+      foreach (window_stores[i]) begin
+        nas_inst x;
+        x = window_stores[i];
+        if (!x.cmpl_done || !x.drain_seen || !x.acked) begin
+          fail($sformatf("%s, committed in the window, has completion %b, drain %b and ack %b once the thread is quiet",
+                         x.describe(), x.cmpl_done, x.drain_seen, x.acked));
+          break;
+        end
+        sum[0] += real'(x.cmpl_cycle - x.resp_cycle);
+        sum[1] += real'(x.commit_cycle - x.cmpl_cycle);
+        sum[2] += real'(x.first_drain_cycle - x.commit_cycle);
+        sum[3] += real'(x.ack_cycle - x.first_drain_cycle);
+        sum[4] += real'(x.ack_cycle - x.acc_cycle);
+      end
+      step_stores[t][run] = window_stores.size();
+      foreach (sum[k])
+        step_mean[t][run][k] = sum[k] / real'(window_stores.size() > 0 ? window_stores.size() : 1);
+      held_mean[t][run]         = real'(held_sum) / real'(ALIAS_WINDOW);
+      undrained_mean[t][run]    = real'(undrained_sum) / real'(ALIAS_WINDOW);
+      ready_low_cycles[t][run]  = ready_low;
+      room_stall_cycles[t][run] = room_stall;
+      window_stores.delete();
     endfunction
 
     // =========================================================================
@@ -781,38 +879,9 @@
                              ratio));
           end
         end
-        "fairness_store_alias": begin
-          if (stats.get("fairness_share_full") != 64'(THREADS))
-            fail($sformatf("store thread reached its SQ share %0d times, expected %0d",
-                           stats.get("fairness_share_full"), THREADS));
-          if (store_missed < ALIAS_MISSES || store_acked != store_missed)
-            fail($sformatf("store thread's drains answered with %0d misses and %0d acks, expected one miss and one ack after the fill for each store, at least %0d",
-                           store_missed, store_acked, ALIAS_MISSES));
-          if (load_refused != 0)
-            fail($sformatf("%0d drains of the load thread were refused, expected every one acked",
-                           load_refused));
-          if (stats.get("l1_load_miss") != 0 || stats.get("l1_load_replay") != 0)
-            fail($sformatf("L1 load requests answered with %0d misses and %0d replays, expected every one to hit",
-                           stats.get("l1_load_miss"), stats.get("l1_load_replay")));
-          for (int b = 0; b < THREADS; b++) begin
-            real ratio;
-            real mean;
-            if (!measured[b]) begin
-              fail($sformatf("committed-load rate of thread %0d not measured", b));
-              continue;
-            end
-            ratio = 100.0 * shared_rate[b] / alone_rate[b];
-            mean  = real'(share_sum[1-b]) / real'(share_cycles[1-b]);
-            $display("FAIRALIAS thread %0d ld; ld; lw; sd, committed loads per cycle over %0d cycles after %0d of warm-up: alone %0.3f, while thread %0d fills its SQ share with missing stores %0.3f, share of solo %0.1f%% (target at least 85%%); thread %0d held %0d to %0d SQ entries, mean %0.1f",
-                     b, ALIAS_WINDOW, ALIAS_WARM, alone_rate[b], 1 - b, shared_rate[b], ratio,
-                     1 - b, share_min[1-b], share_max[1-b], mean);
-            $display("FAIRALIAS thread %0d committed ops with an operand later than the cycle after the dispatch response: alone %0d of %0d, beside thread %0d %0d of %0d",
-                     b, alone_late[b], alone_ops[b], 1 - b, shared_late[b], shared_ops[b]);
-            if (ratio < 85.0)
-              fail($sformatf("thread %0d keeps %0.1f%% of its committed-load rate (%0.3f beside thread %0d's stores to missing lines, %0.3f alone, thread %0d holding %0.1f SQ entries on average), below 85%%",
-                             b, ratio, shared_rate[b], 1 - b, alone_rate[b], 1 - b, mean));
-          end
-        end
+        "fairness_store_alias",
+        "fairness_store_total",
+        "fairness_store_pair": fairness_figures();
         "store_stream": begin
           for (int t = 0; t < THREADS; t++) begin
             $display("STORES thread %0d store stream, stores 50 to 550 of 600: completed %0.3f per cycle, committed %0.3f per cycle (target at least 0.9)",
@@ -827,6 +896,58 @@
                    loop_iterations, loop_rate[0], loop_rate[1]);
         default: ;
       endcase
+    endfunction
+
+    function void fairness_figures();
+      string line;
+      string body;
+      string step_names;
+      line = loop_body == LOOP_TOTAL ? "FAIRTOTAL" :
+             loop_body == LOOP_PAIR  ? "FAIRPAIR"  : "FAIRALIAS";
+      body = loop_body == LOOP_TOTAL ? "ld; ld; lw; ld; ld; sd; sd" :
+             loop_body == LOOP_PAIR  ? "ld; ld; lw; sd; sd" : "ld; ld; lw; sd";
+      step_names = "dispatch response to completion, completion to commit, commit to drain accepted, accepted to ack, dispatch to ack";
+      if (stats.get("fairness_share_full") != 64'(THREADS))
+        fail($sformatf("store thread reached its SQ share %0d times, expected %0d",
+                       stats.get("fairness_share_full"), THREADS));
+      if (store_missed < ALIAS_MISSES || store_acked != store_missed)
+        fail($sformatf("store thread's drains answered with %0d misses and %0d acks, expected one miss and one ack after the fill for each store, at least %0d",
+                       store_missed, store_acked, ALIAS_MISSES));
+      if (load_refused != 0)
+        fail($sformatf("%0d drains of the load thread were refused, expected every one acked",
+                       load_refused));
+      if (stats.get("l1_load_miss") != 0 || stats.get("l1_load_replay") != 0)
+        fail($sformatf("L1 load requests answered with %0d misses and %0d replays, expected every one to hit",
+                       stats.get("l1_load_miss"), stats.get("l1_load_replay")));
+      for (int b = 0; b < THREADS; b++) begin
+        real ratio;
+        real mean;
+        if (!measured[b]) begin
+          fail($sformatf("committed-load rate of thread %0d not measured", b));
+          continue;
+        end
+        ratio = 100.0 * shared_rate[b] / alone_rate[b];
+        mean  = real'(share_sum[1-b]) / real'(share_cycles[1-b]);
+        $display("%s thread %0d %s, committed loads per cycle over %0d cycles after %0d of warm-up: alone %0.3f, while thread %0d fills its SQ share with missing stores %0.3f, share of solo %0.1f%% (target at least 85%%); thread %0d held %0d to %0d SQ entries, mean %0.1f",
+                 line, b, body, ALIAS_WINDOW, ALIAS_WARM, alone_rate[b], 1 - b, shared_rate[b],
+                 ratio, 1 - b, share_min[1-b], share_max[1-b], mean);
+        $display("%s thread %0d committed ops with an operand later than the cycle after the dispatch response: alone %0d of %0d, beside thread %0d %0d of %0d",
+                 line, b, alone_late[b], alone_ops[b], 1 - b, shared_late[b], shared_ops[b]);
+        for (int run = 0; run < 2; run++) begin
+          if (step_stores[b][run] == 0)
+            fail($sformatf("thread %0d committed no store in its window %s", b,
+                           run == 0 ? "alone" : "beside the store thread"));
+          $display("%s thread %0d stores %s, %0d committed in the window, mean cycles of %s: %0.1f %0.1f %0.1f %0.1f %0.1f; undrained stores mean %0.1f, of them committed %0.1f; disp_ready low %0d cycles; no op offered with a store next and SQ room 0 in %0d cycles",
+                   line, b, run == 0 ? "alone" : $sformatf("beside thread %0d", 1 - b),
+                   step_stores[b][run], step_names, step_mean[b][run][0], step_mean[b][run][1],
+                   step_mean[b][run][2], step_mean[b][run][3], step_mean[b][run][4],
+                   held_mean[b][run], undrained_mean[b][run], ready_low_cycles[b][run],
+                   room_stall_cycles[b][run]);
+        end
+        if (ratio < 85.0)
+          fail($sformatf("thread %0d keeps %0.1f%% of its committed-load rate (%0.3f beside thread %0d's stores to missing lines, %0.3f alone, thread %0d holding %0.1f SQ entries on average), below 85%%",
+                         b, ratio, shared_rate[b], 1 - b, alone_rate[b], 1 - b, mean));
+      end
     endfunction
 
     // =========================================================================
