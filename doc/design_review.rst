@@ -9,9 +9,9 @@ The architecture plan was reviewed before design work, apart from its
 writing and with only the requirements and the plan at hand. Each review
 worked concrete cases through the plan, recomputed its budgets and reported
 the faults it could show with a failing case. A second review of the plan added the
-atomics and reservation cases of Section 3, and the reviews of four later
-changes to the plan the cases of Sections 4 to 6 and 8. Sections 6 and 8
-also list the faults of test runs that led to their change. Each fix is in the plan and in
+atomics and reservation cases of Section 3, and the reviews of five later
+changes to the plan the cases of Sections 4 to 6, 8 and 9. Sections 6, 8 and
+9 also list the faults of test runs that led to their change. Each fix is in the plan and in
 the design, and each row names the test or run that covers it. A row whose
 test does not exist yet, or whose fix is open, says so.
 
@@ -383,3 +383,66 @@ fault: the floor set against the count's increment and dropped against the
 drain ack, a drain acked in the load's request cycle, flushes, stores refused
 by the floor or a full bucket, two words of one partial tag, trapped stores,
 SC, AMO and LR, the other thread, reset and a predictor clear.
+
+9. Fifth change review
+======================
+
+The plan was changed in two ways. The partial tag of the store index table
+became a 16-bit XOR fold of the word address from bit 5 up, and the floor of
+each thread became a floor per table bucket and one word floor per thread,
+which takes the dropped stores of one word (bucket and partial tag). The
+fairness runs of the first two rows led to the change. It was then reviewed
+twice with only the requirements, the plan and the specification at hand.
+Both reviews modelled the table and its floors cycle by cycle with random
+updates, drains and flushes, and found the rows below.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+C1    Thread B runs ``ld; ld; lw; ld; ld; sd;     Target miss   A store dropped by the table goes to  ``fairness_store_total`` (each thread as
+      sd`` while A fills its SQ share, the last   (55 % of      the word floor of its thread when     B, fails below 85 %), the ``word`` and
+      store to one word in every iteration. The   solo, target  that floor is free or holds the       ``floors`` scenarios of
+      word puts five or more undrained stores     85 %)         same bucket and partial tag, and to   ``tb_nas_sq_sit``.
+      into one table bucket, so a store is                      its bucket's floor otherwise. A
+      dropped in every iteration and the                        load reads the floor of its bucket
+      thread's floor never clears. No load of                   and, when it holds the load's word,
+      B is then exempt by case 5.                               the word floor.
+C2    Thread B runs ``ld; ld; lw; sd; sd`` with   Target miss   The partial tag is a 16-bit fold of   ``fairness_store_pair`` (each thread as
+      the stores at ``0x80183000 + 8j`` and       (67 % of      the word address. Words of one        B, fails below 85 %), ``hint_fairness``
+      ``0x80190000 + 8j``. The load of            solo, target  aligned 16 MiB region that share a    (its stores share bucket and tag with the
+      ``0x80180000 + 8j`` shares table bucket     85 %)         table bucket never share a tag.       load under the fold).
+      and 6-bit tag with the store to
+      ``0x80190000 + 8(j^2)``, whose way keeps
+      case 5 off although it writes another
+      word.
+C3    The update evicts store E of word X in      Data          The floors are written at the same    ``a_outside_floor`` of the table checker
+      cycle U. A floor written one cycle later    corruption    clock edge as the bucket, from the    (every resolved store outside the ways is
+      than the bucket lets a load of X in c1 in   (if built)    registered update.                    covered by a floor) in every test, and
+      cycle U+1 see neither a way nor a floor                                                         ``a_update_after_write``.
+      for E, so it is exempt and reads the L1.
+C4    A store older than every way of its bucket  Data          The entry check compares the word     The ``floors`` scenario of
+      enters a free way when the word floor       corruption    floor by bucket alone.                ``tb_nas_sq_sit``, ``a_outside_older`` in
+      holds its bucket with another partial tag   (if built)                                          every test.
+      and a younger dropped store. That store
+      is then outside the ways and younger than
+      a way, which breaks the rule on which
+      case 4 rests. A model that checked bucket
+      and tag failed in 18 of 100 seeds.
+C5    The specification still named one floor     Ambiguity     Section 5.2 of the interface states   ``fairness_store_total``,
+      per thread, so a reference model would                    both floors, which store each takes,  ``filter_dropped_store``.
+      expect a wait that the design no longer                   and from when until when a dropped
+      makes.                                                    store counts.
+C6    Two words stored over and over in           Performance   None. One word floor per thread       Listed in the README's known issues.
+      different buckets: the second keeps its                   keeps the cost low. Loads of the
+      bucket's floor set, so loads of that                      second bucket (about one in 32)
+      bucket that meet a filter count wait.                     still wait.
+C7    Words 16 MiB plus 256 bytes apart, such as  Performance   None. Such words are compared and     Listed in the README's known issues.
+      ``0x80000000`` and ``0x81000100``, share                  read from the L1, or wait for the
+      bucket and partial tag.                                   filter. A value is never wrong.
+====  ==========================================  ============  ====================================  ==========================================
+
+The reviews also worked the following cases through the plan and found no
+fault: a floor set and passed in one cycle, tag wraps of the floors, a
+flushed store held by a floor, both load pipes, a walking load, SC, AMO and
+trapped stores, and the 16 MiB property of the tag, which a script checked
+over all 2^21 - 1 differences of the low 21 word-address bits.
