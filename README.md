@@ -60,8 +60,9 @@ below, one line each.
 - A 64 x 48 load scheduling matrix with oldest-ready select per pipe and
   the threads taking turns.
 - A second compared store chosen by the per-thread store index table (32
-  buckets of four ways with a partial word tag), or else the second
-  predicted store.
+  buckets of four ways with a 16-bit folded word tag, and floors per bucket
+  and per word for the stores it drops), or else the second predicted
+  store.
 - Ordering checks by resolution and pre-commit searches of the LQ, a
   12-store pre-commit window and a searched-store filter of 128 buckets per
   thread, with ordering-flush requests per thread.
@@ -297,21 +298,23 @@ test.
   value older than the SC's (row T1 of `doc/design_review.rst`), and a load
   of an SC's word from passing the SC, at the cost of drain waits for loads
   that meet the filter near LR/SC sequences.
-- The bucket exemption is not used while the table's floor of the thread is
-  set, that is, from a store dropped or refused by the table until the
-  drain passes it, and a flush does not lower the floor. A thread whose
-  stores crowd one table bucket (five or more undrained) then waits for the
-  filter as before the exemption.
-- The store index table's partial tag is word-address bits 10 to 5, which
-  the bucket hash also folds in. Two words of one bucket that differ only
-  in higher bits share a partial tag and are not told apart, which costs a
-  compare but never a wrong forward.
-- The table's floor is not lowered when a flush removes the store that set
-  it, and stays until the drain passes that tag, so after a flush the table
-  may refuse more stores than it needs to.
-- The SQ unit test never varies word-address bits 5 to 10, so a fault in the
-  partial tag is found only by the table's unit test and the top-level
-  tests.
+- The bucket exemption is not used by a load while its table bucket's
+  floor is set, or while its thread's word floor holds the load's word.
+  Each thread has one word floor, taken by the first word that the table
+  drops, so when a thread stores two words over and over in two buckets,
+  the second keeps its bucket's floor set. Loads of that bucket (about one
+  in 32) then wait for the filter when they meet a count (row C6 of
+  `doc/design_review.rst`).
+- The table's 16-bit partial tag tells apart every two words of one aligned
+  16 MiB region, but words further apart can share table bucket and tag
+  (for example `0x80000000` and `0x81000100`). Such words are not told
+  apart, which costs a compare or a filter wait but never a wrong value.
+- A floor is not lowered when a flush removes the store that set it, and
+  stays until the drain passes that tag, so after a flush the table may
+  refuse more stores than it needs to.
+- The SQ unit test draws its words from 16 per thread, so it never varies
+  the word-address bits that form the partial tag. A fault in the partial
+  tag is found only by the table's unit test and the top-level tests.
 - An SC or AMO of one thread waits while the other thread's is running,
   because one sequencer serves both.
 - The scheduling matrix, the ordering checker, the filter and the
