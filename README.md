@@ -80,9 +80,10 @@ below, one line each.
 - Flush by ROB tag, with the flushed entries reclaimed.
 - Register port with predictor control, epoch interval and event counters.
 
-The figures below were measured on this revision, which adds the bucket
-exemption to the release, except the protocol models, which do not read the
-RTL and were not run again. Targets are the requirements' figures, and each
+The figures below were measured on this revision, which adds to the
+release the bucket exemption, floors per bucket and word in the store index
+table and its 16-bit partial tag, except the protocol models, which do not
+read the RTL and were not run again. Targets are the requirements' figures, and each
 row names the make target that measured it.
 
 | Figure | Target | Measured | Measured by |
@@ -90,10 +91,12 @@ row names the make target that measured it.
 | Load-to-use on an L1 hit, select to writeback | 4 cycles | 4 (min and max, every test) | `make test` |
 | Load-to-use of a forwarded load | at most 6 cycles | 4 from the first predicted store, 5 from the second store, predicted or chosen by the store index table (min and max, every test) | `make test` |
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter). The store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here | `make test` |
-| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.2 % and 98.6 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 93.0 % and 94.0 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
+| Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.4 % and 99.0 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 93.0 % and 94.0 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
 | Same figure, random `mixed` trace (not an aliasing kernel) | none | 84.8 % and 79.4 % | `make test` |
 | Thread B's committed-load rate while A fills its SQ share with stores to missing lines; B runs eight loads walking one array and two stores to another in each iteration | at least 85 % of solo | 95.6 % and 95.9 % in the simulator, 95.9 % and 95.4 % in Verilator (each thread as B, 1.571 loads per cycle alone) | `make test` (`fairness_store_miss`) |
 | Same, with B running `ld; ld; lw; sd` over four arrays 4 KiB apart, whose words share filter buckets with B's stores, over 6,000 cycles after 1,500 of warm-up | at least 85 % of solo | 98.8 % and 98.9 % in the simulator, 98.9 % and 98.8 % in Verilator (each thread as B, 1.500 loads per cycle alone, A holding 35.9 SQ entries on average) | `make test` (`fairness_store_alias`) |
+| Same, with B running `ld; ld; lw; ld; ld; sd; sd`, the last store to one word in every iteration, as a running total kept in memory | at least 85 % of solo | 99.9 % and 99.9 % in the simulator, 100.0 % and 100.1 % in Verilator (each thread as B, 1.240 loads per cycle alone) | `make test` (`fairness_store_total`) |
+| Same, with B running `ld; ld; lw; sd; sd`, the stores to two arrays | at least 85 % of solo | 88.5 % and 88.8 % in the simulator, 88.3 % and 88.5 % in Verilator (each thread as B, 1.000 loads per cycle alone). B, held to its 12 SQ entries, found no SQ room for its next store in about 720 of the 6,000 cycles, and its stores took 18.3 cycles from dispatch to ack | `make test` (`fairness_store_pair`) |
 | Thread B's committed-load rate beside A's load that leaves a wait hint in every instance; B runs 3,000 loads of its own words | at least 85 % of solo | 93.7 % and 93.6 % in the simulator, 93.5 % and 93.6 % in Verilator (each thread as B, 1.987 loads per cycle alone), B's `disp_ready` never low | `make test` (`hint_fairness`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two (0.566 in Verilator) | `make test` (`ld_st_loop`) |
@@ -101,13 +104,13 @@ row names the make target that measured it.
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (108 counted runs) | `make coverage` |
 | Test-plan cover points | every point hit or listed as unreachable | 178 of 179 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +43.9 ps with the 5 % synthesis margin (AMO ALU), +91.7 ps by the layout estimate | `make synth` |
-| Cells, area, flops | none | 299,060 cells, 49,773 um2, 48,146 flops (7,458 of them in the store index table), 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +450.6, +823.8, +340.4, +1307.8, +265.9, +315.5, +334.3, +426.1, +691.1, +619.0 ps | `make synth` |
-| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 352,152 of 352,152 nets routed, 0 router DRC violations; setup +154.2 ps (WC) and +964.7 ps (BC), hold +57.4 ps (WC) and +24.3 ps (BC) | `make layout` (part of `make pnr`) |
-| Reset tree built in layout | recovery and removal met at both corners | 890 buffers and inverters in 37 levels to 21,008 reset pins; recovery +800.9 and +1671.5 ps, removal +250.5 and +115.7 ps (WC and BC) | `make layout` |
-| Layout area, cells, power | none | 54,505 um2 at 55 % utilization, 347,124 cells besides fill, decap and tap cells, 2 SRAM macros; 37.8 mW (WC) and 59.5 mW (BC) at the timer's default switching activity | `make layout` |
-| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 375 s | `make equiv-routed` (part of `make pnr`) |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +140.6 ps with the 5 % synthesis margin (oldest-load path into the LQ's training register), +107.8 ps by the layout estimate | `make synth` |
+| Cells, area, flops | none | 316,272 cells, 52,176 um2, 51,382 flops (10,662 of them in the store index table), 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +258.9, +599.5, +416.7, +1154.4, +197.6, +140.6, +356.6, +185.1, +648.6, +671.1 ps | `make synth` |
+| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 372,363 of 372,363 nets routed, 0 router DRC violations; setup +110.7 ps (WC) and +949.7 ps (BC), hold +48.0 ps (WC) and +17.2 ps (BC) | `make layout` (part of `make pnr`) |
+| Reset tree built in layout | recovery and removal met at both corners | 901 buffers and inverters in 34 levels to 21,572 reset pins; recovery +607.8 and +1549.0 ps, removal +341.2 and +168.7 ps (WC and BC) | `make layout` |
+| Layout area, cells, power | none | 57,160 um2 at 55 % utilization, 367,283 cells besides fill, decap and tap cells, 2 SRAM macros; 43.0 mW (WC) and 67.9 mW (BC) at the timer's default switching activity | `make layout` |
+| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 245 s | `make equiv-routed` (part of `make pnr`) |
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,731 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
 | Formal proofs | pass | 9 of 9 in 327 s on two cores, the allocator's free lists 233 s | `make formal` |
@@ -115,8 +118,8 @@ row names the make target that measured it.
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
-`build/synth/summary.txt`. The largest units are the store queue (106,438
-cells) and the load queue (96,444 cells).
+`build/synth/summary.txt`. The largest units are the store queue (123,102
+cells) and the load queue (96,135 cells).
 
 The known issues of the release, each with its reason, are listed under
 [Known issues](#known-issues).
