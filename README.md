@@ -102,8 +102,8 @@ row names the make target that measured it.
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two (0.566 in Verilator) | `make test` (`ld_st_loop`) |
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.7 % of branches (108 counted runs) | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | 178 of 179 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.3 % of branches (110 counted runs) | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | 180 of 181 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +140.6 ps with the 5 % synthesis margin (oldest-load path into the LQ's training register), +107.8 ps by the layout estimate | `make synth` |
 | Cells, area, flops | none | 316,272 cells, 52,176 um2, 51,382 flops (10,662 of them in the store index table), 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +258.9, +599.5, +416.7, +1154.4, +197.6, +140.6, +356.6, +185.1, +648.6, +671.1 ps | `make synth` |
@@ -113,8 +113,8 @@ row names the make target that measured it.
 | Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 245 s | `make equiv-routed` (part of `make pnr`) |
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,731 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
-| Formal proofs | pass | 9 of 9 in 327 s on two cores, the allocator's free lists 233 s | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 4,335 s, pinned to two cores, on the RTL and tests of this revision (the run's revision differs from this one only in documents and in the per-run wall-clock limit, raised from 300 s to 600 s after it); `make formal` 327 s and `make mutants` 128 s of it | `.ci/run` restricted to two cores |
+| Formal proofs | pass | 9 of 9 in 202 s on two cores, the allocator's free lists 147 s | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 2,889 s, pinned to two cores, on the RTL and tests of this revision (the run's revision differs from this one only in documents and in the recorded mutant results); `make formal` 202 s and `make mutants` 119 s of it | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 Area and slack by unit are printed by `make synth` in
@@ -346,11 +346,12 @@ test.
   final extraction uses one RC model for both. There is no on-chip
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
-- The half-hour aim of CI is not met, nor the hour. A `.ci/run` from a
-  clean clone with an empty HOME, pinned to two cores, passed in 4,335 s.
-  The cache's share of it is about ten minutes, and the LSU's tests and
-  coverage are most of the rest. `fairness_store_alias` alone runs about
-  220 s in each Verilator build.
+- The half-hour aim of CI is not met. A `.ci/run` from a clean clone with
+  an empty HOME, pinned to two cores, passed in 2,889 s, and an earlier run
+  of the same kind took 4,335 s on a busier machine. The cache's share is
+  about ten minutes, and the LSU's tests and coverage are most of the rest.
+  The three windowed fairness tests each run about 120 s in each Verilator
+  build.
 - Some logic is repeated. The address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
