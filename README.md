@@ -347,8 +347,7 @@ test.
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
 - The half-hour aim of CI is not met. A `.ci/run` from a clean clone with
-  an empty HOME, pinned to two cores, passed in 2,889 s, and an earlier run
-  of the same kind took 4,335 s on a busier machine. The cache's share is
+  an empty HOME, pinned to two cores, passed in 2,889 s. The cache's share is
   about ten minutes, and the LSU's tests and coverage are most of the rest.
   The three windowed fairness tests each run about 120 s in each Verilator
   build.
