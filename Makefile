@@ -66,8 +66,8 @@ ELAB_DIR      := $(BUILD)/elab
 MUTANT_DIR    := $(BUILD)/mutants
 NPROC         := $(shell nproc)
 
-# Wall-clock limit of one test run in seconds. The longest run,
-# fairness_store_alias in the Verilator builds, takes about 220 s on two
+# Wall-clock limit of one test run in seconds. The longest runs, the
+# windowed fairness tests in the Verilator builds, take about 120 s on two
 # quiet cores, so the limit leaves room for a slower or busier machine.
 RUN_TIMEOUT   ?= 600
 
