@@ -141,15 +141,15 @@ Room is worked out for both threads together, so that ops presented by both
 threads within their rooms always fit. Room 1 or 2 is offered from the
 thread's unused minimum first and from the shared pool after it. The pool
 entries offered to the two threads in one cycle never exceed the free pool
-entries beyond both threads' unused minimums. When these free entries
-cannot bring both threads to a room of two, the thread that holds fewer
-entries of the queue is offered pool entries first, up to a room of two, and
-the other thread is offered what is left. When both hold the same number of
-entries, the thread offered first alternates from one such split to the
-next. A thread that drains slowly therefore cannot keep the pool from a
-thread that holds fewer entries. A thread can reach exactly its minimum plus
-whatever the pool holds for it, one op at a time or two. Room may be lower
-than the free entries for a cycle after entries are taken or returned.
+entries beyond both threads' unused minimums. When these free entries cannot
+bring both threads to a room of two, the thread that holds fewer entries of
+the queue is offered pool entries first, up to a room of two, and the other
+thread is offered what is left. When both hold the same number of entries,
+these free entries are even in number, and each thread is offered half of
+them. A thread that drains slowly therefore cannot keep the pool from a thread
+that holds fewer entries. A thread can reach exactly its minimum plus whatever
+the pool holds for it, one op at a time or two. Room may be lower than the
+free entries for a cycle after entries are taken or returned.
 
 ``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
 thread ``t``, and for a few cycles while the predictor is trained (both
