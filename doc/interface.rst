@@ -141,15 +141,26 @@ Room is worked out for both threads together, so that ops presented by both
 threads within their rooms always fit. Room 1 or 2 is offered from the
 thread's unused minimum first and from the shared pool after it. The pool
 entries offered to the two threads in one cycle never exceed the free pool
-entries beyond both threads' unused minimums. When these free entries cannot
-bring both threads to a room of two, the thread that holds fewer entries of
-the queue is offered pool entries first, up to a room of two, and the other
-thread is offered what is left. When both hold the same number of entries,
-these free entries are even in number, and each thread is offered half of
-them. A thread that drains slowly therefore cannot keep the pool from a thread
-that holds fewer entries. A thread can reach exactly its minimum plus whatever
-the pool holds for it, one op at a time or two. Room may be lower than the
-free entries for a cycle after entries are taken or returned.
+entries beyond both threads' unused minimums. When fewer than four such
+entries are free, they are split between the threads, and the thread that
+gets the odd entry alternates from one such split to the next. A thread can
+therefore reach exactly its minimum plus whatever the pool holds for it, one
+op at a time or two. Room may be lower than the free entries for a cycle
+after entries are taken or returned.
+
+A thread contends for a queue in a cycle when one of its ops that takes an
+entry of that queue was accepted in one of the 16 cycles before. While a
+thread contends for a queue and holds fewer than half of its entries (32 LQ or
+24 SQ entries), the other thread is offered no pool entry of that queue when
+it holds half of them or more, and the contending thread is offered the free
+pool entries, up to a room of two. For this rule and the split above, a thread
+holds an entry from the cycle after its acceptance up to and including the
+cycle after its return (commit of a load, drain ack of a store, or the flush
+that removes the op, while an SC or AMO returns its entry through the drain
+path after its commit, Section 4.9). A thread whose stores drain slowly
+therefore cannot keep more than about half of the SQ from a thread that keeps
+dispatching stores, while a thread that has taken no entry of a queue for 16
+cycles does not hold the other thread back from its maximum.
 
 ``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
 thread ``t``, and for a few cycles while the predictor is trained (both
