@@ -55,6 +55,9 @@
     int                loop_body;
     int                slow_fill_min;
     int                slow_fill_max;
+    int                operand_lag_min;
+    int                operand_lag_max;
+    string             operand_timing;
     int                store_thread;
     int                load_thread;
     longint            window_start;
@@ -118,7 +121,8 @@
     function bit handles(string name);
       return name inside {"pool_corner", "fairness_store_miss", "fairness_store_alias",
                           "fairness_store_total", "fairness_store_pair", "store_stream",
-                          "ld_st_loop"};
+                          "ld_st_loop", "fairness_pair_late2", "fairness_pair_late4",
+                          "fairness_pair_drawn"};
     endfunction
 
     // =========================================================================
@@ -136,9 +140,10 @@
       knobs.permille_flush = 0;
       knobs.pct_late       = 0;
       windowed             = test inside {"fairness_store_alias", "fairness_store_total",
-                                          "fairness_store_pair"};
+                                          "fairness_store_pair", "fairness_pair_late2",
+                                          "fairness_pair_late4", "fairness_pair_drawn"};
       loop_body            = test == "fairness_store_total" ? LOOP_TOTAL :
-                             test == "fairness_store_pair"  ? LOOP_PAIR  : LOOP_ALIAS;
+                             test == "fairness_store_alias" ? LOOP_ALIAS : LOOP_PAIR;
       slow_fill_min        = windowed ? 40 : 150;
       slow_fill_max        = windowed ? 60 : 200;
       if (test == "fairness_store_miss" || windowed) begin
@@ -148,6 +153,30 @@
       // every L1 request of the windowed loops hits, also two on one bank
       if (windowed) knobs.pct_bank_replay = 0;
       loop_iterations = 150;
+
+      // cycles from the dispatch response to address and data, loop ops only
+      case (test)
+        "fairness_pair_late2": begin
+          operand_lag_min = 2;
+          operand_lag_max = 2;
+          operand_timing  = "address and data 2 cycles after the dispatch response";
+        end
+        "fairness_pair_late4": begin
+          operand_lag_min = 4;
+          operand_lag_max = 4;
+          operand_timing  = "address and data 4 cycles after the dispatch response";
+        end
+        "fairness_pair_drawn": begin
+          operand_lag_min = 1;
+          operand_lag_max = 2;
+          operand_timing  = "address and data each drawn 1 or 2 cycles after the dispatch response";
+        end
+        default: begin
+          operand_lag_min = 1;
+          operand_lag_max = 1;
+          operand_timing  = "";
+        end
+      endcase
     endfunction
 
     function void build();
@@ -249,24 +278,30 @@
         bit [63:0] pc;
         offset = 64'(iteration % 256) * 8;
         pc     = env.pc_base[t] + 64'h5_0000;
-        void'(put(t, KIND_LOAD, ALIAS_BASE + offset, pc));
-        void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h1000 + offset, pc + 64'd4));
-        void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h2000 + offset, pc + 64'd8, 64'h0, 1, 2'd2,
-                  1'b1));
+        lag(put(t, KIND_LOAD, ALIAS_BASE + offset, pc));
+        lag(put(t, KIND_LOAD, ALIAS_BASE + 64'h1000 + offset, pc + 64'd4));
+        lag(put(t, KIND_LOAD, ALIAS_BASE + 64'h2000 + offset, pc + 64'd8, 64'h0, 1, 2'd2, 1'b1));
         pc += 64'd12;
         if (loop_body == LOOP_TOTAL) begin
-          void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h5000 + offset, pc));
-          void'(put(t, KIND_LOAD, ALIAS_BASE + 64'h6000 + offset, pc + 64'd4));
+          lag(put(t, KIND_LOAD, ALIAS_BASE + 64'h5000 + offset, pc));
+          lag(put(t, KIND_LOAD, ALIAS_BASE + 64'h6000 + offset, pc + 64'd4));
           pc += 64'd8;
         end
-        void'(put(t, KIND_STORE, ALIAS_BASE + 64'h3000 + offset, pc));
+        lag(put(t, KIND_STORE, ALIAS_BASE + 64'h3000 + offset, pc));
         case (loop_body)
-          LOOP_TOTAL: void'(put(t, KIND_STORE, ALIAS_BASE + 64'h4000, pc + 64'd4));
-          LOOP_PAIR:  void'(put(t, KIND_STORE, ALIAS_BASE + 64'h1_0000 + offset, pc + 64'd4));
+          LOOP_TOTAL: lag(put(t, KIND_STORE, ALIAS_BASE + 64'h4000, pc + 64'd4));
+          LOOP_PAIR:  lag(put(t, KIND_STORE, ALIAS_BASE + 64'h1_0000 + offset, pc + 64'd4));
           default: ;
         endcase
         iteration++;
       end
+    endfunction
+
+    // Address, then data, each 1 cycle after the response unless the test
+    // sets another lag. A fixed lag draws nothing from the seed.
+    function void lag(nas_op op);
+      op.op_delay = draw(operand_lag_min, operand_lag_max) - 1;
+      if (op.kind == KIND_STORE) op.data_delay = draw(operand_lag_min, operand_lag_max) - 1;
     endfunction
 
     function void add_store_misses(int t, int stores);
@@ -339,7 +374,10 @@
         "fairness_store_miss",
         "fairness_store_alias",
         "fairness_store_total",
-        "fairness_store_pair": fairness_sample();
+        "fairness_store_pair",
+        "fairness_pair_late2",
+        "fairness_pair_late4",
+        "fairness_pair_drawn": fairness_sample();
         "store_stream":        stream_sample();
         "ld_st_loop":          loop_sample();
         default: ;
@@ -545,7 +583,7 @@
     // For each pair of roles the load thread first runs alone, then again
     // while the store thread holds its whole SQ share with stores whose
     // lines miss and fill slowly. fairness_store_miss runs a load stream to
-    // its end, the other three tests run their loop over a fixed window after
+    // its end, the windowed tests run their loop over a fixed window after
     // a warm-up.
     function void fairness_sample();
       int a;
@@ -675,11 +713,14 @@
     endfunction
 
     // An operand is late when a port taken by another op held it past the
-    // cycle after the dispatch response.
+    // cycle set for it.
     function void count_operands(nas_inst x);
+      longint op_due;
+      longint data_due;
+      op_due   = x.resp_cycle + 1 + longint'(x.op.op_delay);
+      data_due = x.resp_cycle + 1 + longint'(x.op.data_delay);
       ops_done++;
-      if (x.op_cycle > x.resp_cycle + 1 || (x.is_store() && x.data_cycle > x.resp_cycle + 1))
-        ops_late++;
+      if (x.op_cycle > op_due || (x.is_store() && x.data_cycle > data_due)) ops_late++;
     endfunction
 
     // Drain answers by role: misses and acks of the store thread, refusals
@@ -881,7 +922,10 @@
         end
         "fairness_store_alias",
         "fairness_store_total",
-        "fairness_store_pair": fairness_figures();
+        "fairness_store_pair",
+        "fairness_pair_late2",
+        "fairness_pair_late4",
+        "fairness_pair_drawn": fairness_figures();
         "store_stream": begin
           for (int t = 0; t < THREADS; t++) begin
             $display("STORES thread %0d store stream, stores 50 to 550 of 600: completed %0.3f per cycle, committed %0.3f per cycle (target at least 0.9)",
@@ -902,10 +946,16 @@
       string line;
       string body;
       string step_names;
+      string late_from;
       line = loop_body == LOOP_TOTAL ? "FAIRTOTAL" :
              loop_body == LOOP_PAIR  ? "FAIRPAIR"  : "FAIRALIAS";
       body = loop_body == LOOP_TOTAL ? "ld; ld; lw; ld; ld; sd; sd" :
              loop_body == LOOP_PAIR  ? "ld; ld; lw; sd; sd" : "ld; ld; lw; sd";
+      late_from = "the cycle after the dispatch response";
+      if (operand_timing != "") begin
+        body      = {body, ", ", operand_timing};
+        late_from = "the cycle set for it";
+      end
       step_names = "dispatch response to completion, completion to commit, commit to drain accepted, accepted to ack, dispatch to ack";
       if (stats.get("fairness_share_full") != 64'(THREADS))
         fail($sformatf("store thread reached its SQ share %0d times, expected %0d",
@@ -931,8 +981,9 @@
         $display("%s thread %0d %s, committed loads per cycle over %0d cycles after %0d of warm-up: alone %0.3f, while thread %0d fills its SQ share with missing stores %0.3f, share of solo %0.1f%% (target at least 85%%); thread %0d held %0d to %0d SQ entries, mean %0.1f",
                  line, b, body, ALIAS_WINDOW, ALIAS_WARM, alone_rate[b], 1 - b, shared_rate[b],
                  ratio, 1 - b, share_min[1-b], share_max[1-b], mean);
-        $display("%s thread %0d committed ops with an operand later than the cycle after the dispatch response: alone %0d of %0d, beside thread %0d %0d of %0d",
-                 line, b, alone_late[b], alone_ops[b], 1 - b, shared_late[b], shared_ops[b]);
+        $display("%s thread %0d committed ops with an operand later than %s: alone %0d of %0d, beside thread %0d %0d of %0d",
+                 line, b, late_from, alone_late[b], alone_ops[b], 1 - b, shared_late[b],
+                 shared_ops[b]);
         for (int run = 0; run < 2; run++) begin
           if (step_stores[b][run] == 0)
             fail($sformatf("thread %0d committed no store in its window %s", b,
