@@ -152,18 +152,18 @@ A thread contends for a queue in a cycle when, in one of the 128 cycles
 before, one of its ops that takes an entry of that queue was accepted and the
 thread held at least its minimum less one (15 LQ or 11 SQ entries) in the
 cycle after that acceptance. While a thread contends for a queue and holds
-fewer than half of its entries (32 LQ or 24 SQ entries), the other thread is
-offered no pool entry of that queue when it holds half of them or more, and
-the contending thread is offered the free pool entries, up to a room of two,
-unless its ready is low or it is flushed in that cycle. For this rule and the
-split above, a thread holds an entry from the cycle after its acceptance up to
-and including the cycle after its return (commit of a load, drain ack of a
-store, or the flush that removes the op, while an SC or AMO returns its entry
-through the drain path after its commit, Section 4.9). A thread whose stores
-drain slowly therefore cannot keep more than about half of the SQ from a
-thread that keeps dispatching stores. A thread that has not taken an entry of
-a queue near its minimum for 128 cycles does not hold the other thread back
-from its maximum.
+fewer than half of the queue's entries (32 LQ or 24 SQ entries), the other
+thread is offered no pool entry of that queue when it holds half of them or
+more, and the contending thread is offered the free pool entries, up to a room
+of two, unless its ready is low or it is flushed in that cycle. For this rule
+and the split above, a thread holds an entry from the cycle after its
+acceptance up to and including the cycle after its return (commit of a load,
+drain ack of a store, or the cycle after the flush that removes the op, while
+an SC or AMO returns its entry through the drain path after its commit,
+Section 4.9). A thread whose stores drain slowly therefore cannot keep more
+than about half of the SQ from a thread that keeps dispatching stores. A
+thread that has not taken an entry of a queue near its minimum for 128 cycles
+does not hold the other thread back from its maximum.
 
 ``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
 thread ``t``, and for a few cycles while the predictor is trained (both
