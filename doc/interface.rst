@@ -155,15 +155,16 @@ cycle after that acceptance. While a thread contends for a queue and holds
 fewer than half of the queue's entries (32 LQ or 24 SQ entries), the other
 thread is offered no pool entry of that queue when it holds half of them or
 more, and the contending thread is offered the free pool entries, up to a room
-of two, unless its ready is low or it is flushed in that cycle. For this rule
-and the split above, a thread holds an entry from the cycle after its
+of two, unless its ready is low. A contending thread whose ready is low still
+holds the other thread back, so neither is offered a pool entry then. For this
+rule and the split above, a thread holds an entry from the cycle after its
 acceptance up to and including the cycle after its return (commit of a load,
 drain ack of a store, or the cycle after the flush that removes the op, while
 an SC or AMO returns its entry through the drain path after its commit,
 Section 4.9). A thread whose stores drain slowly therefore cannot keep more
 than about half of the SQ from a thread that keeps dispatching stores. A
-thread that has not taken an entry of a queue near its minimum for 128 cycles
-does not hold the other thread back from its maximum.
+thread that has made no such take for 128 cycles does not hold the other
+thread back from its maximum.
 
 ``disp_ready[t]`` is low in the cycle after the flush port carries a flush of
 thread ``t``, and for a few cycles while the predictor is trained (both
