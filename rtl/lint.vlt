@@ -38,6 +38,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SQ_IDX_W'" 
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SQ_MIN'"                     // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SQ_POOL'"                    // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SQ_CNT_W'"                   // shared include name
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'CONTEND_*'"                  // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'TAG_IDX_W'"                  // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'TAG_W'"                      // shared include name
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'TAG_SPAN'"                   // shared include name

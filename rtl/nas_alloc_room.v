@@ -36,6 +36,13 @@ module nas_alloc_room (
   localparam [SMALL_W-1:0] SMALL_TWO  = 2;
   localparam [SMALL_W-1:0] SMALL_FOUR = 4;
 
+  // A take reloads the contention countdown with one less than the window,
+  // because the countdown covers the cycles before the current one and the
+  // take of the current cycle is added per pair.
+  localparam                 HALF         = MIN + POOL / 2;
+  localparam                 CONTEND_LAST = CONTEND_CYCLES - 1;
+  localparam [CONTEND_W-1:0] CONTEND_LOAD = CONTEND_LAST[CONTEND_W-1:0];
+
   // ===========================================================================
   // Ports
   // ===========================================================================
@@ -49,6 +56,7 @@ module nas_alloc_room (
 
   reg  [NAS_THREADS*ROOM_W-1:0]            room_q;
   reg                                      turn_q;
+  reg  [NAS_THREADS*CONTEND_W-1:0]         contend_q;
 
   // room of none, one, or two and more entries
   function [ROOM_W-1:0] room_code;
@@ -91,6 +99,40 @@ module nas_alloc_room (
   assign pool_free_cap = (pool_free > FREE_CAP) ? FREE_CAP[SMALL_W-1:0] : pool_free[SMALL_W-1:0];
 
   // ===========================================================================
+  // Contention and half holdings
+  // ===========================================================================
+  wire [NAS_THREADS-1:0]           contend_left;
+  wire [NAS_THREADS*CONTEND_W-1:0] contend_next;
+  wire [NAS_THREADS*TAKES-1:0]     at_half;
+
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_contend
+      wire [CONTEND_W-1:0] left;
+      wire                 taking;
+
+      assign left                 = contend_q[thread*CONTEND_W+:CONTEND_W];
+      assign taking               = |alloc[thread*SLOT_CNT_W+:SLOT_CNT_W];
+      assign contend_left[thread] = |left;
+
+      assign contend_next[thread*CONTEND_W+:CONTEND_W] = taking ? CONTEND_LOAD :
+          left - {{(CONTEND_W - 1) {1'b0}}, contend_left[thread]};
+    end
+  endgenerate
+
+  // count plus each number of takes against half, as compares of the flops
+  genvar take;
+  generate
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_half
+      for (take = 0; take < TAKES; take = take + 1) begin : g_take
+        localparam             HALF_TAKEN = HALF - take;
+        localparam [CNT_W-1:0] HALF_LESS  = HALF_TAKEN[CNT_W-1:0];
+
+        assign at_half[thread*TAKES+take] = (count[thread*CNT_W+:CNT_W] >= HALF_LESS);
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
   // Per thread and number taken this cycle
   // ===========================================================================
   // Each thread takes from its unused minimum first and from the pool after
@@ -100,7 +142,6 @@ module nas_alloc_room (
   wire [NAS_THREADS*TAKES*SMALL_W-1:0] own;
   wire [NAS_THREADS*TAKES*SMALL_W-1:0] need;
 
-  genvar take;
   generate
     for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_thread
       for (take = 0; take < TAKES; take = take + 1) begin : g_take
@@ -135,7 +176,8 @@ module nas_alloc_room (
   // A thread wants two entries of room and takes what its unused minimum
   // cannot give from the pool. When the pool cannot serve both, each thread
   // gets half and the odd entry goes by turn. A thread that needs less than
-  // its half leaves the rest to the other.
+  // its half leaves the rest to the other. A capped thread needs nothing
+  // from the pool, like a held one, both beside the other thread and alone.
   wire [COMBOS*NAS_THREADS*ROOM_W-1:0] room_pair;
   wire [COMBOS*NAS_THREADS*ROOM_W-1:0] room_alone;
   wire [COMBOS-1:0]                    split;
@@ -158,16 +200,27 @@ module nas_alloc_room (
           assign split[COMBO]  = 1'b0;
           assign select[COMBO] = 1'b0;
         end else begin : g_pair
+          wire [NAS_THREADS-1:0]         pair_contend;
+          wire [NAS_THREADS-1:0]         pair_half;
+          wire [NAS_THREADS-1:0]         pair_cap;
           wire [NAS_THREADS*SMALL_W-1:0] pair_own;
           wire [NAS_THREADS*SMALL_W-1:0] pair_need;
           wire [SMALL_W-1:0]             pool_next;
           wire [SMALL_W-1:0]             pool_offer;
           wire [SMALL_W-1:0]             half;
 
+          // cap of a thread at half or more beside a contending thread below it
+          assign pair_contend = {(take1 != 0) | contend_left[1], (take0 != 0) | contend_left[0]};
+          assign pair_half    = {at_half[1*TAKES+take1], at_half[0*TAKES+take0]};
+          assign pair_cap     = pair_half & ~{pair_half[0], pair_half[1]} &
+              {pair_contend[0], pair_contend[1]};
+
           assign pair_own  = {own[(1*TAKES+take1)*SMALL_W+:SMALL_W],
                               own[(0*TAKES+take0)*SMALL_W+:SMALL_W]};
-          assign pair_need = {need[(1*TAKES+take1)*SMALL_W+:SMALL_W],
-                              need[(0*TAKES+take0)*SMALL_W+:SMALL_W]};
+          assign pair_need[0+:SMALL_W]       = pair_cap[0] ? {SMALL_W{1'b0}} :
+              need[(0*TAKES+take0)*SMALL_W+:SMALL_W];
+          assign pair_need[SMALL_W+:SMALL_W] = pair_cap[1] ? {SMALL_W{1'b0}} :
+              need[(1*TAKES+take1)*SMALL_W+:SMALL_W];
 
           assign pool_next  = pool_free_cap - from_pool[(0*TAKES+take0)*SMALL_W+:SMALL_W] -
               from_pool[(1*TAKES+take1)*SMALL_W+:SMALL_W];
@@ -252,11 +305,13 @@ module nas_alloc_room (
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= {NAS_THREADS{ROOM_NONE}};
-      turn_q <= 1'b0;
+      room_q    <= {NAS_THREADS{ROOM_NONE}};
+      turn_q    <= 1'b0;
+      contend_q <= {(NAS_THREADS * CONTEND_W) {1'b0}};
     end else begin
-      room_q <= room_next;
-      turn_q <= turn_q ^ split_next;
+      room_q    <= room_next;
+      turn_q    <= turn_q ^ split_next;
+      contend_q <= contend_next;
     end
   end
 
