@@ -13,11 +13,14 @@ module tb_nas_alloc;
 
   localparam ROB_LIMIT    = 120;
   localparam RANDOM_END   = 40000;
-  localparam ROUND_CYCLES = 1300;
+  localparam ROUND_CYCLES = 1500;
   localparam ROUNDS       = 4;
   localparam CYCLES       = RANDOM_END + ROUNDS * ROUND_CYCLES;
   localparam LQ_MAX       = LQ_MIN + LQ_POOL;
   localparam SQ_MAX       = SQ_MIN + SQ_POOL;
+  localparam LQ_HALF      = LQ_MIN + LQ_POOL / 2;
+  localparam SQ_HALF      = SQ_MIN + SQ_POOL / 2;
+  localparam NEVER        = -1000000;
 
   // ===========================================================================
   // DUT
@@ -151,6 +154,7 @@ module tb_nas_alloc;
   bit     ready_pred [NAS_THREADS];
   int     room_pred  [2][NAS_THREADS];
   int     room_turn  [2];
+  int     last_take  [2][NAS_THREADS];
   int     busy_left  [NAS_THREADS];
   bit     hold_prev;
   bit     flush_prev;
@@ -175,6 +179,9 @@ module tb_nas_alloc;
   int     stat_pool_max [NAS_THREADS];
   int     stat_both_last [2];
   int     stat_odd_split [2];
+  int     stat_capped [2];
+  int     stat_cap_room [2];
+  int     stat_lapse [2];
   int     stat_train;
   int     stat_busy;
   int     stat_rounds;
@@ -230,48 +237,75 @@ module tb_nas_alloc;
   // and from the free pool after it. When the pool cannot cover what both
   // lack, a thread that lacks no more than half the pool gets what it lacks
   // and the other the rest. Otherwise each gets half, and the odd entry goes
-  // to the threads in turn. A blocked thread is offered nothing.
-  task automatic predict_room(input int q, input int count0, input int count1,
-                              input bit block0, input bit block1);
-    int minimum;
-    int free;
+  // to the threads in turn. A blocked thread is offered nothing. A thread at
+  // half the queue or more lacks nothing from the pool while the other
+  // thread contends and holds less than half.
+  function automatic void split_pool(input int free, input int need0, input int need1,
+                                     input int turn, output int share0, output int share1,
+                                     output bit by_turn);
     int half;
-    int counts  [NAS_THREADS];
-    bit blocked [NAS_THREADS];
-    int own     [NAS_THREADS];
-    int need    [NAS_THREADS];
-    int share   [NAS_THREADS];
-    minimum    = (q == 0) ? LQ_MIN : SQ_MIN;
-    free       = (q == 0) ? LQ_POOL : SQ_POOL;
-    counts[0]  = count0;
-    counts[1]  = count1;
-    blocked[0] = block0;
-    blocked[1] = block1;
+    half    = free / 2;
+    by_turn = 1'b0;
+    if (need0 + need1 <= free) begin
+      share0 = need0;
+      share1 = need1;
+    end else if (need0 > half && need1 > half) begin
+      share0  = half;
+      share1  = half;
+      by_turn = (free % 2 == 1);
+      if (by_turn && turn == 0) share0++;
+      if (by_turn && turn == 1) share1++;
+    end else if (need0 <= half) begin
+      share0 = need0;
+      share1 = free - need0;
+    end else begin
+      share1 = need1;
+      share0 = free - need1;
+    end
+  endfunction
+
+  task automatic predict_room(input int q, input int count0, input int count1,
+                              input bit block0, input bit block1,
+                              input bit contend0, input bit contend1);
+    int minimum;
+    int half_queue;
+    int free;
+    int counts   [NAS_THREADS];
+    bit blocked  [NAS_THREADS];
+    bit contends [NAS_THREADS];
+    bit capped   [NAS_THREADS];
+    int own      [NAS_THREADS];
+    int lack     [NAS_THREADS];
+    int need     [NAS_THREADS];
+    int share    [NAS_THREADS];
+    int open     [NAS_THREADS];
+    bit by_turn;
+    bit open_turn;
+    minimum     = (q == 0) ? LQ_MIN : SQ_MIN;
+    half_queue  = (q == 0) ? LQ_HALF : SQ_HALF;
+    free        = (q == 0) ? LQ_POOL : SQ_POOL;
+    counts[0]   = count0;
+    counts[1]   = count1;
+    blocked[0]  = block0;
+    blocked[1]  = block1;
+    contends[0] = contend0;
+    contends[1] = contend1;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      free    -= at_least(counts[t] - minimum, 0);
-      own[t]   = blocked[t] ? 0 : at_most(at_least(minimum - counts[t], 0), 2);
-      need[t]  = blocked[t] ? 0 : 2 - own[t];
+      free     -= at_least(counts[t] - minimum, 0);
+      capped[t] = counts[t] >= half_queue && contends[1-t] && counts[1-t] < half_queue;
+      own[t]    = blocked[t] ? 0 : at_most(at_least(minimum - counts[t], 0), 2);
+      lack[t]   = blocked[t] ? 0 : 2 - own[t];
+      need[t]   = capped[t] ? 0 : lack[t];
     end
     if (free < 0) fail($sformatf("queue %0d holds more than its pool", q));
-    half = free / 2;
-    if (need[0] + need[1] <= free) begin
-      share[0] = need[0];
-      share[1] = need[1];
-    end else if (need[0] > half && need[1] > half) begin
-      share[0] = half;
-      share[1] = half;
-      if (free % 2 == 1) begin
-        share[room_turn[q]]++;
-        room_turn[q] = 1 - room_turn[q];
-      end
-    end else if (need[0] <= half) begin
-      share[0] = need[0];
-      share[1] = free - need[0];
-    end else begin
-      share[1] = need[1];
-      share[0] = free - need[1];
-    end
+    split_pool(free, need[0], need[1], room_turn[q], share[0], share[1], by_turn);
+    split_pool(free, lack[0], lack[1], room_turn[q], open[0], open[1], open_turn);
+    if (by_turn) room_turn[q] = 1 - room_turn[q];
     for (int t = 0; t < NAS_THREADS; t++) room_pred[q][t] = own[t] + share[t];
+
+    // how often the cap is met and how often it changes the room
+    if ((capped[0] && !blocked[0]) || (capped[1] && !blocked[1])) stat_capped[q]++;
+    if (share[0] != open[0] || share[1] != open[1]) stat_cap_room[q]++;
   endtask
 
   task automatic model_reset();
@@ -286,6 +320,8 @@ module tb_nas_alloc;
       room_pred[0][t] = 0;
       room_pred[1][t] = 0;
       busy_left[t]    = 0;
+      last_take[0][t] = NEVER;
+      last_take[1][t] = NEVER;
     end
     room_turn[0] = 0;
     room_turn[1] = 0;
@@ -329,7 +365,8 @@ module tb_nas_alloc;
   // ===========================================================================
   // Random phases:
   //   0  balanced traffic
-  //   1  thread 0 never commits, so it fills its share and the pool
+  //   1  thread 0 never commits, so it fills its share and, while thread 1
+  //      takes entries and holds less than half, half of each queue
   //   2  many flushes
   //   3  hold, training, flush-busy and AMO back-pressure, single-thread bursts
   // Directed rounds after RANDOM_END, one thread "big" and the other "small",
@@ -337,14 +374,17 @@ module tb_nas_alloc;
   //   10 empty both threads
   //   11 big fills alone and must stop at exactly its maximum
   //   12 small fills and must stop at exactly its minimum
-  //   13 big loses its youngest ops, both fill, commit and flush, so both
-  //      are offered the last pool entries
-  //   14 both fill without commits until the queues are full
+  //   13 big loses its youngest ops, both fill, commit and flush, so big is
+  //      capped at half while small takes entries below half
+  //   14 small stops and leaves, so big is capped until small's contention
+  //      lapses and then must reach exactly its maximum
+  //   15 both fill without commits until the queues are full
   localparam PHASE_EMPTY    = 10;
   localparam PHASE_BIG      = 11;
   localparam PHASE_SMALL    = 12;
   localparam PHASE_CONTEND  = 13;
-  localparam PHASE_SETTLE   = 14;
+  localparam PHASE_LAPSE    = 14;
+  localparam PHASE_SETTLE   = 15;
 
   int pct_disp;
   int pct_commit [NAS_THREADS];
@@ -398,6 +438,11 @@ module tb_nas_alloc;
         pct_disp = 100; pct_commit[0] = 10; pct_commit[1] = 10; pct_flush = 2;
         pct_drain = 50; pct_hold = 0; pct_amo_low = 0;
       end
+      PHASE_LAPSE: begin
+        pct_disp = 100; pct_commit[big] = 0; pct_commit[1-big] = 100; pct_flush = 0;
+        pct_drain = 100; pct_hold = 0; pct_amo_low = 0;
+        disp_on[1-big] = 1'b0;
+      end
       default: begin
         pct_disp = 100; pct_commit[0] = 0; pct_commit[1] = 0; pct_flush = 0;
         pct_drain = 0; pct_hold = 0; pct_amo_low = 0;
@@ -411,6 +456,7 @@ module tb_nas_alloc;
     if (offset < 600) return PHASE_BIG;
     if (offset < 750) return PHASE_SMALL;
     if (offset < 1150) return PHASE_CONTEND;
+    if (offset < 1350) return PHASE_LAPSE;
     return PHASE_SETTLE;
   endfunction
 
@@ -435,6 +481,10 @@ module tb_nas_alloc;
       PHASE_CONTEND: begin
         expect_counts("small after big", big, LQ_MAX, SQ_MAX);
         expect_counts("small after big", 1 - big, LQ_MIN, SQ_MIN);
+      end
+      PHASE_SETTLE: begin
+        expect_counts("small left", big, LQ_MAX, SQ_MAX);
+        expect_counts("small left", 1 - big, 0, 0);
       end
       PHASE_EMPTY: begin
         if (lq_count(0) + lq_count(1) != LQ_ENTRIES || sq_count(0) + sq_count(1) != SQ_ENTRIES ||
@@ -469,6 +519,9 @@ module tb_nas_alloc;
     stat_pool_max[0] = 0; stat_pool_max[1] = 0;
     stat_both_last[0] = 0; stat_both_last[1] = 0;
     stat_odd_split[0] = 0; stat_odd_split[1] = 0;
+    stat_capped[0] = 0; stat_capped[1] = 0;
+    stat_cap_room[0] = 0; stat_cap_room[1] = 0;
+    stat_lapse[0] = 0; stat_lapse[1] = 0;
     stat_train = 0; stat_busy = 0; stat_rounds = 0;
     big = 1;
     ops_max = DISP_SLOTS;
@@ -816,6 +869,7 @@ module tb_nas_alloc;
         int  base_sq  [NAS_THREADS];
         int  sq_before[NAS_THREADS];
         bit  blocked  [NAS_THREADS];
+        bit  contend  [2][NAS_THREADS];
         for (int t = 0; t < NAS_THREADS; t++) begin
           use_load[t]  = 0;
           use_store[t] = 0;
@@ -905,15 +959,33 @@ module tb_nas_alloc;
         end
 
         // ready and room for the next cycle, from the occupancy after this
-        // cycle's allocations and before its frees
+        // cycle's allocations and before its frees. A thread contends for
+        // the next cycle when it took an entry of the queue in this cycle or
+        // in the 15 before.
         for (int t = 0; t < NAS_THREADS; t++) begin
           ready_pred[t] = !pred_hold_req && !(flush_valid && flush_thread == t) &&
               !pred_train_pending[t] && !sq_flush_busy[t];
           blocked[t] = !ready_pred[t];
+          if (use_load[t] > 0) last_take[0][t] = cycle;
+          if (use_store[t] > 0) last_take[1][t] = cycle;
+          for (int q = 0; q < 2; q++) contend[q][t] = cycle - last_take[q][t] < CONTEND_CYCLES;
         end
-        predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1]);
+        predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1],
+                     contend[0][0], contend[0][1]);
         predict_room(1, base_sq[0] + use_store[0], base_sq[1] + use_store[1], blocked[0],
-                     blocked[1]);
+                     blocked[1], contend[1][0], contend[1][1]);
+
+        // a thread at half or more whose cap lapses with this cycle
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          if (base_lq[t] + use_load[t] >= LQ_HALF &&
+              cycle - last_take[0][1-t] == CONTEND_CYCLES - 1) begin
+            stat_lapse[0]++;
+          end
+          if (base_sq[t] + use_store[t] >= SQ_HALF &&
+              cycle - last_take[1][1-t] == CONTEND_CYCLES - 1) begin
+            stat_lapse[1]++;
+          end
+        end
         for (int t = 0; t < NAS_THREADS; t++) begin
           load_tail[t]  = (load_tail[t] + use_load[t]) & 8'h7f;
           store_tail[t] = (store_tail[t] + use_store[t]) & 8'h7f;
@@ -1008,11 +1080,16 @@ module tb_nas_alloc;
              stat_pool_max[0], stat_pool_max[1], stat_train, stat_busy);
     $display("last pool entries offered to both threads: LQ %0d SQ %0d cycles, odd entry split: LQ %0d SQ %0d cycles",
              stat_both_last[0], stat_both_last[1], stat_odd_split[0], stat_odd_split[1]);
+    $display("cap met in LQ %0d SQ %0d cycles, decided the room in LQ %0d SQ %0d cycles, lapsed at half or more LQ %0d SQ %0d times",
+             stat_capped[0], stat_capped[1], stat_cap_room[0], stat_cap_room[1], stat_lapse[0],
+             stat_lapse[1]);
     $display("directed rounds settled %0d of %0d", stat_rounds, ROUNDS);
     if (stat_flushes == 0 || stat_lq_kills == 0 || stat_sq_kills == 0 || stat_drains == 0 ||
         stat_pool_max[0] < LQ_MAX || stat_pool_max[1] < LQ_MAX || stat_train == 0 ||
         stat_busy == 0 || stat_both_last[0] == 0 || stat_both_last[1] == 0 ||
-        stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_rounds != ROUNDS) begin
+        stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_cap_room[0] == 0 ||
+        stat_cap_room[1] == 0 || stat_lapse[0] == 0 || stat_lapse[1] == 0 ||
+        stat_rounds != ROUNDS) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin
