@@ -1,11 +1,15 @@
 // =============================================================================
-// nas_alloc_room_cov.sv : pool splits and minimums of each queue
+// nas_alloc_room_cov.sv : pool splits, caps and minimums of each queue
 // =============================================================================
 
 module nas_alloc_room_cov (
     clk,
     rst_n,
     count,
+    alloc,
+    hold,
+    flush,
+    contend_q,
     turn_q,
     split_next
 );
@@ -21,20 +25,49 @@ module nas_alloc_room_cov (
   localparam bit IS_LQ = (MIN == LQ_MIN) && (POOL == LQ_POOL);
   localparam bit IS_SQ = (MIN == SQ_MIN) && (POOL == SQ_POOL);
 
+  localparam int SLOT_CNT_W = 2;
+  localparam int HALF       = MIN + POOL / 2;
+
   localparam [CNT_W-1:0] AT_MIN  = CNT_W'(MIN);
   localparam [CNT_W-1:0] AT_FULL = CNT_W'(MIN + POOL);
 
-  input logic                         clk;
-  input logic                         rst_n;
-  input logic [NAS_THREADS*CNT_W-1:0] count;
-  input logic                         turn_q;
-  input logic                         split_next;
+  input logic                              clk;
+  input logic                              rst_n;
+  input logic [NAS_THREADS*CNT_W-1:0]      count;
+  input logic [NAS_THREADS*SLOT_CNT_W-1:0] alloc;
+  input logic [NAS_THREADS-1:0]            hold;
+  input logic [NAS_THREADS-1:0]            flush;
+  input logic [NAS_THREADS*CONTEND_W-1:0]  contend_q;
+  input logic                              turn_q;
+  input logic                              split_next;
 
   logic min0_full1;
   logic min1_full0;
 
   assign min0_full1 = (count[0+:CNT_W] == AT_MIN) && (count[CNT_W+:CNT_W] == AT_FULL);
   assign min1_full0 = (count[CNT_W+:CNT_W] == AT_MIN) && (count[0+:CNT_W] == AT_FULL);
+
+  // Worked out again from the counts and takes of the cycle. A capped thread
+  // counts only while it is neither held nor flushed, so the cap is what
+  // keeps it from the pool. A lapse is the last cycle of the other thread's
+  // countdown without a take, with the thread at half or more.
+  logic [NAS_THREADS-1:0] at_half;
+  logic [NAS_THREADS-1:0] contends;
+  logic [NAS_THREADS-1:0] cap_only;
+  logic [NAS_THREADS-1:0] lapse;
+
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      at_half[t]  = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]) >= HALF;
+      contends[t] = (alloc[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ||
+          (contend_q[t*CONTEND_W+:CONTEND_W] != '0);
+    end
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      cap_only[t] = at_half[t] && !at_half[1-t] && contends[1-t] && !hold[t] && !flush[t];
+      lapse[t]    = at_half[t] && (contend_q[(1-t)*CONTEND_W+:CONTEND_W] == CONTEND_W'(1)) &&
+          (alloc[(1-t)*SLOT_CNT_W+:SLOT_CNT_W] == '0);
+    end
+  end
 
   // ===========================================================================
   // Load queue
@@ -46,6 +79,10 @@ module nas_alloc_room_cov (
         split_next && (turn_q == 1'b1));
     c_lq_min_t0_pool_t1 : cover property (@(posedge clk) disable iff (!rst_n) min0_full1);
     c_lq_min_t1_pool_t0 : cover property (@(posedge clk) disable iff (!rst_n) min1_full0);
+    c_lq_cap_t0 : cover property (@(posedge clk) disable iff (!rst_n) cap_only[0]);
+    c_lq_cap_t1 : cover property (@(posedge clk) disable iff (!rst_n) cap_only[1]);
+    c_lq_lapse_t0 : cover property (@(posedge clk) disable iff (!rst_n) lapse[0]);
+    c_lq_lapse_t1 : cover property (@(posedge clk) disable iff (!rst_n) lapse[1]);
   end
 
   // ===========================================================================
@@ -58,6 +95,10 @@ module nas_alloc_room_cov (
         split_next && (turn_q == 1'b1));
     c_sq_min_t0_pool_t1 : cover property (@(posedge clk) disable iff (!rst_n) min0_full1);
     c_sq_min_t1_pool_t0 : cover property (@(posedge clk) disable iff (!rst_n) min1_full0);
+    c_sq_cap_t0 : cover property (@(posedge clk) disable iff (!rst_n) cap_only[0]);
+    c_sq_cap_t1 : cover property (@(posedge clk) disable iff (!rst_n) cap_only[1]);
+    c_sq_lapse_t0 : cover property (@(posedge clk) disable iff (!rst_n) lapse[0]);
+    c_sq_lapse_t1 : cover property (@(posedge clk) disable iff (!rst_n) lapse[1]);
   end
 
 endmodule

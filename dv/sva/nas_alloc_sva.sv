@@ -86,6 +86,8 @@ module nas_alloc_sva (
   localparam SQ_COUNT_W    = $clog2(SQ_SIZE + 1);
   localparam LQ_SHARED     = LQ_SIZE - NAS_THREADS * LQ_THREAD_MIN;
   localparam SQ_SHARED     = SQ_SIZE - NAS_THREADS * SQ_THREAD_MIN;
+  localparam LQ_HALF       = LQ_THREAD_MIN + LQ_SHARED / 2;
+  localparam SQ_HALF       = SQ_THREAD_MIN + SQ_SHARED / 2;
   localparam LOAD_MAX      = LQ_SIZE - LQ_THREAD_MIN;
   localparam STORE_MAX     = SQ_SIZE - SQ_THREAD_MIN;
   localparam RING_INDEX_W  = $clog2((LOAD_MAX > STORE_MAX) ? LOAD_MAX : STORE_MAX);
@@ -323,6 +325,12 @@ module nas_alloc_sva (
   logic [NAS_THREADS*LQ_COUNT_W-1:0] prev_lq_count_q;
   logic [NAS_THREADS*LQ_COUNT_W-1:0] prev_sq_count_q;
   logic                            prev_valid_q;
+  logic [NAS_THREADS-1:0]          prev_lq_contend_q;
+  logic [NAS_THREADS-1:0]          prev_sq_contend_q;
+  int unsigned                     lq_since_q [NAS_THREADS];
+  int unsigned                     sq_since_q [NAS_THREADS];
+  logic [NAS_THREADS-1:0]          lq_contend;
+  logic [NAS_THREADS-1:0]          sq_contend;
   int unsigned                     lq_room_pool;
   int unsigned                     sq_room_pool;
   int unsigned                     lq_pool_free;
@@ -356,6 +364,14 @@ module nas_alloc_sva (
     free  = (free > 4) ? 4 : free;
     floor = own + free / 2;
     return (floor > 2) ? 2 : floor;
+  endfunction
+
+  // A thread at half the queue or more beside a contending thread below half
+  function automatic bit at_half_capped(input logic [NAS_THREADS*LQ_COUNT_W-1:0] counts,
+                                        input logic [NAS_THREADS-1:0] contend, input int thread,
+                                        input int unsigned half);
+    return int'(counts[thread*LQ_COUNT_W+:LQ_COUNT_W]) >= half && contend[1-thread] &&
+        int'(counts[(1-thread)*LQ_COUNT_W+:LQ_COUNT_W]) < half;
   endfunction
 
   // Ops of a thread presented for one queue: an LR counts as a load, an SC
@@ -411,15 +427,39 @@ module nas_alloc_sva (
     end
   end
 
-  // counts after the allocations of the previous cycle
+  // A thread contends in the room worked out in a cycle when it takes an
+  // entry of the queue in that cycle or took one in the 15 before. The
+  // counters hold the cycles since the last take, up to the window.
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      lq_contend[t] = lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 ||
+          lq_since_q[t] < CONTEND_CYCLES;
+      sq_contend[t] = sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 ||
+          sq_since_q[t] < CONTEND_CYCLES;
+    end
+  end
+
+  // counts and contention after the allocations of the previous cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_valid_q    <= 1'b0;
-      prev_lq_count_q <= '0;
-      prev_sq_count_q <= '0;
-    end else begin
-      prev_valid_q <= 1'b1;
+      prev_valid_q      <= 1'b0;
+      prev_lq_count_q   <= '0;
+      prev_sq_count_q   <= '0;
+      prev_lq_contend_q <= '0;
+      prev_sq_contend_q <= '0;
       for (int t = 0; t < NAS_THREADS; t++) begin
+        lq_since_q[t] <= CONTEND_CYCLES;
+        sq_since_q[t] <= CONTEND_CYCLES;
+      end
+    end else begin
+      prev_valid_q      <= 1'b1;
+      prev_lq_contend_q <= lq_contend;
+      prev_sq_contend_q <= sq_contend;
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        lq_since_q[t] <= (lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ? 1 :
+            (lq_since_q[t] < CONTEND_CYCLES) ? lq_since_q[t] + 1 : CONTEND_CYCLES;
+        sq_since_q[t] <= (sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ? 1 :
+            (sq_since_q[t] < CONTEND_CYCLES) ? sq_since_q[t] + 1 : CONTEND_CYCLES;
         prev_lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] <= lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] +
             LQ_COUNT_W'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
         prev_sq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] <= LQ_COUNT_W'(sq_count_q[t*SQ_COUNT_W+:SQ_COUNT_W]) +
@@ -483,12 +523,18 @@ module nas_alloc_sva (
 
       // The floor is worked out from the previous cycle's counts after its
       // allocations: the unused minimum up to two, plus half the free pool
-      // that is left.
+      // that is left. A thread at half the queue or more is offered no pool
+      // entry while the other thread contends below half, and its unused
+      // minimum is zero then, so the floor is only claimed for a thread
+      // that is not capped. The other thread's floor still holds, because
+      // a capped thread needs nothing from the pool.
       a_lq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
-          prev_valid_q && ready_q[thread] |->
+          prev_valid_q && ready_q[thread] &&
+          !at_half_capped(prev_lq_count_q, prev_lq_contend_q, thread, LQ_HALF) |->
           room_of(lq_room, thread) >= room_floor(prev_lq_count_q, thread, LQ_THREAD_MIN, LQ_SHARED));
       a_sq_room_floor: assert property (@(posedge clk) disable iff (!rst_n)
-          prev_valid_q && ready_q[thread] |->
+          prev_valid_q && ready_q[thread] &&
+          !at_half_capped(prev_sq_count_q, prev_sq_contend_q, thread, SQ_HALF) |->
           room_of(sq_room, thread) >= room_floor(prev_sq_count_q, thread, SQ_THREAD_MIN, SQ_SHARED));
 
       // Dispatch presents no more loads or stores of a thread than its room
