@@ -748,18 +748,32 @@ returned by a commit or a drain in cycle ``n`` is counted in room from cycle
 ``n + 2``.
 
 The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
-pool ``P`` (32 or 24) and count ``c[t]`` of thread ``t`` after the cycle's
-allocations.
+pool ``P`` (32 or 24), half the queue ``M + P/2`` (32 or 24), count ``c[t]``
+of thread ``t`` after the cycle's allocations and ``o`` the other thread.
 
 =============  ==============================================================
 Quantity       Value
 =============  ==============================================================
 ``u[t]``       Unused minimum, ``max(M - c[t], 0)``
 ``F``          Free pool, ``P - max(c[0] - M, 0) - max(c[1] - M, 0)``
+``d[t]``       Contention countdown flop, loaded with 15 at the end of a
+               cycle in which the thread takes an entry of the queue and
+               lowered by one, down to 0, at the end of any other cycle
+``con[t]``     Contends, ``d[t] > 0`` or the thread takes an entry of the
+               queue in the cycle
+``cap[t]``     Capped, ``c[t] >= M + P/2`` and ``c[o] < M + P/2`` and
+               ``con[o]``
 ``own[t]``     ``min(u[t], 2)``, or 0 when the thread is blocked
-``lack[t]``    ``2 - own[t]``, or 0 when the thread is blocked
+``lack[t]``    ``2 - own[t]``, or 0 when the thread is blocked or capped
 ``room[t]``    ``own[t] + pool[t]``
 =============  ==============================================================
+
+A thread contends in the room offered in each of the 16 cycles after a cycle
+in which it took an entry of the queue. A capped thread holds more than its
+minimum and is offered no room at all, while the other thread is offered the
+free pool up to its lack by the rules below. At most one thread is capped.
+When the other thread stops taking entries, its contention and the cap end
+16 cycles after its last take.
 
 The pool part ``pool[t]`` is chosen by the first rule of the following table
 that applies, with ``H`` equal to ``F`` divided by two and rounded down.
@@ -780,24 +794,29 @@ present within their rooms always fit, and neither thread takes the other's
 unused minimum. Each queue has one turn flop, so the odd entry of a short
 pool alternates between the threads from one split to the next. The turn
 flips in every cycle in which the odd entry is given by turn, whether or not
-an entry is taken. A thread alone is offered pool entries until it holds 48
-LQ and 36 SQ entries, and a thread below its minimum is offered its own
-entries whatever the other holds.
+an entry is taken. A thread is offered pool entries until it holds 48 LQ and
+36 SQ entries while the other thread does not contend, and a thread below its
+minimum is offered its own entries whatever the other holds.
 
 The dispatch and flush ports arrive late in the cycle, so room is prepared
 from the count flops for each of the six pairs of allocation counts (zero to
 two per thread, at most two in all). Each pair gives the room of both threads
-and the room of each thread alone. The allocation counts select a pair, and a
-flush of one thread on the port selects the other thread's room alone. The
-unused minimum is capped at four and the free pool at six, so the prepared
-values are three bits wide.
+and the room of each thread alone, and both are subject to the cap. The
+allocation counts select a pair, and a flush of one thread on the port selects
+the other thread's room alone. The unused minimum is capped at four and the
+free pool at six, so the prepared values are three bits wide. For the cap each
+thread's count flop is compared with half the queue less zero, one and two,
+and a pair's own takes stand in for the contention of that cycle, so the cap
+adds no adder and nothing behind the allocation counts. The countdown width
+and window are ``CONTEND_W`` and ``CONTEND_CYCLES`` (4 and 16).
 
 5.2 Ready
 ---------
 
 A thread is blocked for a cycle when its ready flop is low in that cycle.
 A blocked thread is offered no room, and its share of a short pool goes to
-the other thread. Ready is lowered as the following table gives.
+the other thread. The cap of Section 5.1 lowers room only and never ready.
+Ready is lowered as the following table gives.
 
 =============================  ================================================
 Cause                          Ready of thread ``t`` is low
