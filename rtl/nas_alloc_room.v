@@ -36,10 +36,12 @@ module nas_alloc_room (
   localparam [SMALL_W-1:0] SMALL_TWO  = 2;
   localparam [SMALL_W-1:0] SMALL_FOUR = 4;
 
-  // A take reloads the contention countdown with one less than the window,
-  // because the countdown covers the cycles before the current one and the
-  // take of the current cycle is added per pair.
+  // A counted take reloads the contention countdown with one less than the
+  // window, because the countdown covers the cycles before the current one
+  // and the take of the current cycle is added per pair. A take counts only
+  // when it leaves the thread at its minimum less one or more.
   localparam                 HALF         = MIN + POOL / 2;
+  localparam                 COUNTED_FROM = MIN - 1;
   localparam                 CONTEND_LAST = CONTEND_CYCLES - 1;
   localparam [CONTEND_W-1:0] CONTEND_LOAD = CONTEND_LAST[CONTEND_W-1:0];
 
@@ -104,30 +106,46 @@ module nas_alloc_room (
   wire [NAS_THREADS-1:0]           contend_left;
   wire [NAS_THREADS*CONTEND_W-1:0] contend_next;
   wire [NAS_THREADS*TAKES-1:0]     at_half;
+  wire [NAS_THREADS*TAKES-1:0]     counted;
+  wire [NAS_THREADS*TAKES-1:0]     counted_taken;
 
   generate
     for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_contend
       wire [CONTEND_W-1:0] left;
-      wire                 taking;
+      wire                 reload;
 
       assign left                 = contend_q[thread*CONTEND_W+:CONTEND_W];
-      assign taking               = |alloc[thread*SLOT_CNT_W+:SLOT_CNT_W];
+      assign reload               = |counted_taken[thread*TAKES+:TAKES];
       assign contend_left[thread] = |left;
 
-      assign contend_next[thread*CONTEND_W+:CONTEND_W] = taking ? CONTEND_LOAD :
+      assign contend_next[thread*CONTEND_W+:CONTEND_W] = reload ? CONTEND_LOAD :
           left - {{(CONTEND_W - 1) {1'b0}}, contend_left[thread]};
     end
   endgenerate
 
-  // count plus each number of takes against half, as compares of the flops
+  // count plus each number of takes against half and against the counted
+  // level, as compares of the flops
   genvar take;
   generate
-    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_half
+    for (thread = 0; thread < NAS_THREADS; thread = thread + 1) begin : g_level
       for (take = 0; take < TAKES; take = take + 1) begin : g_take
-        localparam             HALF_TAKEN = HALF - take;
-        localparam [CNT_W-1:0] HALF_LESS  = HALF_TAKEN[CNT_W-1:0];
+        localparam                  HALF_TAKEN = HALF - take;
+        localparam [CNT_W-1:0]      HALF_LESS  = HALF_TAKEN[CNT_W-1:0];
+        localparam [SLOT_CNT_W-1:0] TAKEN      = take;
 
         assign at_half[thread*TAKES+take] = (count[thread*CNT_W+:CNT_W] >= HALF_LESS);
+
+        if (take == 0) begin : g_none
+          assign counted[thread*TAKES+take] = 1'b0;
+        end else begin : g_some
+          localparam             COUNTED_TAKEN = COUNTED_FROM - take;
+          localparam [CNT_W-1:0] COUNTED_LESS  = COUNTED_TAKEN[CNT_W-1:0];
+
+          assign counted[thread*TAKES+take] = (count[thread*CNT_W+:CNT_W] >= COUNTED_LESS);
+        end
+
+        assign counted_taken[thread*TAKES+take] = counted[thread*TAKES+take] &
+            (alloc[thread*SLOT_CNT_W+:SLOT_CNT_W] == TAKEN);
       end
     end
   endgenerate
@@ -210,7 +228,8 @@ module nas_alloc_room (
           wire [SMALL_W-1:0]             half;
 
           // cap of a thread at half or more beside a contending thread below it
-          assign pair_contend = {(take1 != 0) | contend_left[1], (take0 != 0) | contend_left[0]};
+          assign pair_contend = {counted[1*TAKES+take1] | contend_left[1],
+                                 counted[0*TAKES+take0] | contend_left[0]};
           assign pair_half    = {at_half[1*TAKES+take1], at_half[0*TAKES+take0]};
           assign pair_cap     = pair_half & ~{pair_half[0], pair_half[1]} &
               {pair_contend[0], pair_contend[1]};

@@ -29,8 +29,8 @@ localparam SQ_CNT_W         = 6;
 // -----------------------------------------------------------------------------
 // Contention for the shared pools
 // -----------------------------------------------------------------------------
-localparam CONTEND_CYCLES   = 16;
-localparam CONTEND_W        = 4;
+localparam CONTEND_CYCLES   = 128;
+localparam CONTEND_W        = 7;
 
 // -----------------------------------------------------------------------------
 // Per-thread age tags (index and wrap bit)
