@@ -13,14 +13,22 @@ module tb_nas_alloc;
 
   localparam ROB_LIMIT    = 120;
   localparam RANDOM_END   = 40000;
-  localparam ROUND_CYCLES = 1500;
+  localparam ROUND_CYCLES = 1600;
   localparam ROUNDS       = 4;
   localparam CYCLES       = RANDOM_END + ROUNDS * ROUND_CYCLES;
   localparam LQ_MAX       = LQ_MIN + LQ_POOL;
   localparam SQ_MAX       = SQ_MIN + SQ_POOL;
   localparam LQ_HALF      = LQ_MIN + LQ_POOL / 2;
   localparam SQ_HALF      = SQ_MIN + SQ_POOL / 2;
+  localparam LQ_COUNTED   = LQ_MIN - 1;
+  localparam SQ_COUNTED   = SQ_MIN - 1;
+  localparam LOW_HOLD     = 4;
+  localparam LOW_END      = 1400;
   localparam NEVER        = -1000000;
+
+  // The contention window is written out here and not taken from the RTL
+  // parameter, so a wrong parameter fails the test.
+  localparam CONTEND_WINDOW = 128;
 
   // ===========================================================================
   // DUT
@@ -155,6 +163,9 @@ module tb_nas_alloc;
   int     room_pred  [2][NAS_THREADS];
   int     room_turn  [2];
   int     last_take  [2][NAS_THREADS];
+  int     last_low   [2][NAS_THREADS];
+  int     room_base  [2][NAS_THREADS];
+  int     edge_last  [2];
   int     busy_left  [NAS_THREADS];
   bit     hold_prev;
   bit     flush_prev;
@@ -182,6 +193,9 @@ module tb_nas_alloc;
   int     stat_capped [2];
   int     stat_cap_room [2];
   int     stat_lapse [2];
+  int     stat_edge [2];
+  int     stat_low_takes [2];
+  int     stat_low_free [2];
   int     stat_train;
   int     stat_busy;
   int     stat_rounds;
@@ -322,9 +336,15 @@ module tb_nas_alloc;
       busy_left[t]    = 0;
       last_take[0][t] = NEVER;
       last_take[1][t] = NEVER;
+      last_low[0][t]  = NEVER;
+      last_low[1][t]  = NEVER;
+      room_base[0][t] = 0;
+      room_base[1][t] = 0;
     end
     room_turn[0] = 0;
     room_turn[1] = 0;
+    edge_last[0] = NEVER;
+    edge_last[1] = NEVER;
     for (int e = 0; e < n_lq; e++) begin
       lq_busy[e] = 1'b0;
       lq_rob[e]  = 0;
@@ -376,8 +396,11 @@ module tb_nas_alloc;
   //   12 small fills and must stop at exactly its minimum
   //   13 big loses its youngest ops, both fill, commit and flush, so big is
   //      capped at half while small takes entries below half
-  //   14 small stops and leaves, so big is capped until small's contention
-  //      lapses and then must reach exactly its maximum
+  //   14 small leaves and then takes entries only while it holds fewer
+  //      than LOW_HOLD of a queue. Big is capped up to exactly one window
+  //      after small's last counted take, is offered room in the next
+  //      cycle, and must reach exactly its maximum while small keeps taking
+  //      entries far below its minimum.
   //   15 both fill without commits until the queues are full
   localparam PHASE_EMPTY    = 10;
   localparam PHASE_BIG      = 11;
@@ -441,7 +464,6 @@ module tb_nas_alloc;
       PHASE_LAPSE: begin
         pct_disp = 100; pct_commit[big] = 0; pct_commit[1-big] = 100; pct_flush = 0;
         pct_drain = 100; pct_hold = 0; pct_amo_low = 0;
-        disp_on[1-big] = 1'b0;
       end
       default: begin
         pct_disp = 100; pct_commit[0] = 0; pct_commit[1] = 0; pct_flush = 0;
@@ -456,7 +478,7 @@ module tb_nas_alloc;
     if (offset < 600) return PHASE_BIG;
     if (offset < 750) return PHASE_SMALL;
     if (offset < 1150) return PHASE_CONTEND;
-    if (offset < 1350) return PHASE_LAPSE;
+    if (offset < 1450) return PHASE_LAPSE;
     return PHASE_SETTLE;
   endfunction
 
@@ -500,6 +522,49 @@ module tb_nas_alloc;
     endcase
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Cap edge in the lapse round
+  // ---------------------------------------------------------------------------
+  // Room of this cycle was worked out from room_base. While big holds half
+  // a queue or more and small less than half, big is offered nothing up to
+  // and including the cycle one window after small's last counted take, and
+  // with two or more free pool entries it is offered room in every later
+  // cycle, whatever small takes far below its minimum.
+  task automatic check_lapse_edge();
+    for (int q = 0; q < 2; q++) begin
+      int minimum;
+      int half_queue;
+      int held;
+      int other;
+      int free;
+      int room;
+      int since;
+      minimum    = (q == 0) ? LQ_MIN : SQ_MIN;
+      half_queue = (q == 0) ? LQ_HALF : SQ_HALF;
+      free       = (q == 0) ? LQ_POOL : SQ_POOL;
+      held       = room_base[q][big];
+      other      = room_base[q][1-big];
+      free      -= at_least(held - minimum, 0) + at_least(other - minimum, 0);
+      room       = room_out((q == 0) ? disp_lq_room : disp_sq_room, big);
+      since      = cycle - last_take[q][1-big];
+      if (ready_pred[big] && !sq_flush_busy[big] && held >= half_queue && other < half_queue) begin
+        if (since <= CONTEND_WINDOW && room != 0) begin
+          fail($sformatf("queue %0d: big offered %0d entries %0d cycles after the last counted take",
+                         q, room, since));
+        end
+        if (since > CONTEND_WINDOW && free >= 2 && room == 0) begin
+          fail($sformatf("queue %0d: big offered nothing %0d cycles after the last counted take",
+                         q, since));
+        end
+        if (since == CONTEND_WINDOW && room == 0) edge_last[q] = cycle;
+        if (since == CONTEND_WINDOW + 1 && room != 0 && edge_last[q] == cycle - 1) stat_edge[q]++;
+        if (since > CONTEND_WINDOW && cycle - last_low[q][1-big] <= CONTEND_WINDOW && room != 0) begin
+          stat_low_free[q]++;
+        end
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Main loop
   // ===========================================================================
@@ -522,6 +587,9 @@ module tb_nas_alloc;
     stat_capped[0] = 0; stat_capped[1] = 0;
     stat_cap_room[0] = 0; stat_cap_room[1] = 0;
     stat_lapse[0] = 0; stat_lapse[1] = 0;
+    stat_edge[0] = 0; stat_edge[1] = 0;
+    stat_low_takes[0] = 0; stat_low_takes[1] = 0;
+    stat_low_free[0] = 0; stat_low_free[1] = 0;
     stat_train = 0; stat_busy = 0; stat_rounds = 0;
     big = 1;
     ops_max = DISP_SLOTS;
@@ -718,6 +786,18 @@ module tb_nas_alloc;
           sq_left[t] = room_out(disp_sq_room, t);
           sent[t]    = 0;
         end
+
+        // small stays far below its minimum and leaves again before the
+        // round settles
+        if (phase == PHASE_LAPSE) begin
+          if ((cycle - RANDOM_END) % ROUND_CYCLES < LOW_END) begin
+            lq_left[1-big] = at_least(at_most(lq_left[1-big], LOW_HOLD - lq_count(1 - big)), 0);
+            sq_left[1-big] = at_least(at_most(sq_left[1-big], LOW_HOLD - sq_count(1 - big)), 0);
+          end else begin
+            lq_left[1-big] = 0;
+            sq_left[1-big] = 0;
+          end
+        end
         for (int s = 0; s < DISP_SLOTS; s++) begin
           int t;
           int r;
@@ -784,6 +864,7 @@ module tb_nas_alloc;
         end
       end
       if (alloc_hold_ack && disp_ready != '0) fail("ready high under hold ack");
+      if (phase == PHASE_LAPSE) check_lapse_edge();
 
       // the last pool entries offered to both threads in one cycle
       for (int q = 0; q < 2; q++) begin
@@ -959,16 +1040,33 @@ module tb_nas_alloc;
         end
 
         // ready and room for the next cycle, from the occupancy after this
-        // cycle's allocations and before its frees. A thread contends for
-        // the next cycle when it took an entry of the queue in this cycle or
-        // in the 15 before.
+        // cycle's allocations and before its frees. A take counts when it
+        // leaves the thread at its minimum less one or more, and a thread
+        // contends for the next cycle when it made a counted take of the
+        // queue in this cycle or in the window less one before.
         for (int t = 0; t < NAS_THREADS; t++) begin
           ready_pred[t] = !pred_hold_req && !(flush_valid && flush_thread == t) &&
               !pred_train_pending[t] && !sq_flush_busy[t];
           blocked[t] = !ready_pred[t];
-          if (use_load[t] > 0) last_take[0][t] = cycle;
-          if (use_store[t] > 0) last_take[1][t] = cycle;
-          for (int q = 0; q < 2; q++) contend[q][t] = cycle - last_take[q][t] < CONTEND_CYCLES;
+          room_base[0][t] = base_lq[t] + use_load[t];
+          room_base[1][t] = base_sq[t] + use_store[t];
+          if (use_load[t] > 0) begin
+            if (room_base[0][t] >= LQ_COUNTED) begin
+              last_take[0][t] = cycle;
+            end else begin
+              last_low[0][t] = cycle;
+              if (phase == PHASE_LAPSE) stat_low_takes[0]++;
+            end
+          end
+          if (use_store[t] > 0) begin
+            if (room_base[1][t] >= SQ_COUNTED) begin
+              last_take[1][t] = cycle;
+            end else begin
+              last_low[1][t] = cycle;
+              if (phase == PHASE_LAPSE) stat_low_takes[1]++;
+            end
+          end
+          for (int q = 0; q < 2; q++) contend[q][t] = cycle - last_take[q][t] < CONTEND_WINDOW;
         end
         predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1],
                      contend[0][0], contend[0][1]);
@@ -978,11 +1076,11 @@ module tb_nas_alloc;
         // a thread at half or more whose cap lapses with this cycle
         for (int t = 0; t < NAS_THREADS; t++) begin
           if (base_lq[t] + use_load[t] >= LQ_HALF &&
-              cycle - last_take[0][1-t] == CONTEND_CYCLES - 1) begin
+              cycle - last_take[0][1-t] == CONTEND_WINDOW - 1) begin
             stat_lapse[0]++;
           end
           if (base_sq[t] + use_store[t] >= SQ_HALF &&
-              cycle - last_take[1][1-t] == CONTEND_CYCLES - 1) begin
+              cycle - last_take[1][1-t] == CONTEND_WINDOW - 1) begin
             stat_lapse[1]++;
           end
         end
@@ -1083,12 +1181,18 @@ module tb_nas_alloc;
     $display("cap met in LQ %0d SQ %0d cycles, decided the room in LQ %0d SQ %0d cycles, lapsed at half or more LQ %0d SQ %0d times",
              stat_capped[0], stat_capped[1], stat_cap_room[0], stat_cap_room[1], stat_lapse[0],
              stat_lapse[1]);
+    $display("cap ended one window after the last counted take in LQ %0d SQ %0d rounds",
+             stat_edge[0], stat_edge[1]);
+    $display("takes far below the minimum in the lapse round LQ %0d SQ %0d, other thread not capped beside them LQ %0d SQ %0d cycles",
+             stat_low_takes[0], stat_low_takes[1], stat_low_free[0], stat_low_free[1]);
     $display("directed rounds settled %0d of %0d", stat_rounds, ROUNDS);
     if (stat_flushes == 0 || stat_lq_kills == 0 || stat_sq_kills == 0 || stat_drains == 0 ||
         stat_pool_max[0] < LQ_MAX || stat_pool_max[1] < LQ_MAX || stat_train == 0 ||
         stat_busy == 0 || stat_both_last[0] == 0 || stat_both_last[1] == 0 ||
         stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_cap_room[0] == 0 ||
         stat_cap_room[1] == 0 || stat_lapse[0] == 0 || stat_lapse[1] == 0 ||
+        stat_edge[0] != ROUNDS || stat_edge[1] != ROUNDS || stat_low_takes[0] == 0 ||
+        stat_low_takes[1] == 0 || stat_low_free[0] == 0 || stat_low_free[1] == 0 ||
         stat_rounds != ROUNDS) begin
       fail("stimulus did not reach its targets");
     end
