@@ -47,11 +47,14 @@ module nas_alloc_room_cov (
   assign min0_full1 = (count[0+:CNT_W] == AT_MIN) && (count[CNT_W+:CNT_W] == AT_FULL);
   assign min1_full0 = (count[CNT_W+:CNT_W] == AT_MIN) && (count[0+:CNT_W] == AT_FULL);
 
-  // Worked out again from the counts and takes of the cycle. A capped thread
-  // counts only while it is neither held nor flushed, so the cap is what
-  // keeps it from the pool. A lapse is the last cycle of the other thread's
-  // countdown without a take, with the thread at half or more.
+  // Worked out again from the counts and takes of the cycle. A take counts
+  // when it leaves the thread at its minimum less one or more. A capped
+  // thread counts only while it is neither held nor flushed, so the cap is
+  // what keeps it from the pool. A lapse is the last cycle of the other
+  // thread's countdown without a counted take, with the thread at half or
+  // more.
   logic [NAS_THREADS-1:0] at_half;
+  logic [NAS_THREADS-1:0] counted;
   logic [NAS_THREADS-1:0] contends;
   logic [NAS_THREADS-1:0] cap_only;
   logic [NAS_THREADS-1:0] lapse;
@@ -59,13 +62,14 @@ module nas_alloc_room_cov (
   always_comb begin
     for (int t = 0; t < NAS_THREADS; t++) begin
       at_half[t]  = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]) >= HALF;
-      contends[t] = (alloc[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ||
-          (contend_q[t*CONTEND_W+:CONTEND_W] != '0);
+      counted[t]  = (alloc[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) &&
+          int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]) >= MIN - 1;
+      contends[t] = counted[t] || (contend_q[t*CONTEND_W+:CONTEND_W] != '0);
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
       cap_only[t] = at_half[t] && !at_half[1-t] && contends[1-t] && !hold[t] && !flush[t];
       lapse[t]    = at_half[t] && (contend_q[(1-t)*CONTEND_W+:CONTEND_W] == CONTEND_W'(1)) &&
-          (alloc[(1-t)*SLOT_CNT_W+:SLOT_CNT_W] == '0);
+          !counted[1-t];
     end
   end
 

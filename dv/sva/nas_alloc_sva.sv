@@ -329,6 +329,8 @@ module nas_alloc_sva (
   logic [NAS_THREADS-1:0]          prev_sq_contend_q;
   int unsigned                     lq_since_q [NAS_THREADS];
   int unsigned                     sq_since_q [NAS_THREADS];
+  logic [NAS_THREADS-1:0]          lq_counted;
+  logic [NAS_THREADS-1:0]          sq_counted;
   logic [NAS_THREADS-1:0]          lq_contend;
   logic [NAS_THREADS-1:0]          sq_contend;
   int unsigned                     lq_room_pool;
@@ -427,15 +429,21 @@ module nas_alloc_sva (
     end
   end
 
-  // A thread contends in the room worked out in a cycle when it takes an
-  // entry of the queue in that cycle or took one in the 15 before. The
-  // counters hold the cycles since the last take, up to the window.
+  // A take counts when it leaves the thread at its minimum less one or more.
+  // A thread contends in the room worked out in a cycle when it makes a
+  // counted take of the queue in that cycle or made one in the 127 before.
+  // The counters hold the cycles since the last counted take, up to the
+  // window.
   always_comb begin
     for (int t = 0; t < NAS_THREADS; t++) begin
-      lq_contend[t] = lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 ||
-          lq_since_q[t] < CONTEND_CYCLES;
-      sq_contend[t] = sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 ||
-          sq_since_q[t] < CONTEND_CYCLES;
+      lq_counted[t] = lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 &&
+          int'(lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W]) +
+          int'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]) >= LQ_THREAD_MIN - 1;
+      sq_counted[t] = sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0 &&
+          int'(sq_count_q[t*SQ_COUNT_W+:SQ_COUNT_W]) +
+          int'(sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]) >= SQ_THREAD_MIN - 1;
+      lq_contend[t] = lq_counted[t] || lq_since_q[t] < CONTEND_CYCLES;
+      sq_contend[t] = sq_counted[t] || sq_since_q[t] < CONTEND_CYCLES;
     end
   end
 
@@ -456,9 +464,9 @@ module nas_alloc_sva (
       prev_lq_contend_q <= lq_contend;
       prev_sq_contend_q <= sq_contend;
       for (int t = 0; t < NAS_THREADS; t++) begin
-        lq_since_q[t] <= (lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ? 1 :
+        lq_since_q[t] <= lq_counted[t] ? 1 :
             (lq_since_q[t] < CONTEND_CYCLES) ? lq_since_q[t] + 1 : CONTEND_CYCLES;
-        sq_since_q[t] <= (sq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) ? 1 :
+        sq_since_q[t] <= sq_counted[t] ? 1 :
             (sq_since_q[t] < CONTEND_CYCLES) ? sq_since_q[t] + 1 : CONTEND_CYCLES;
         prev_lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] <= lq_count_q[t*LQ_COUNT_W+:LQ_COUNT_W] +
             LQ_COUNT_W'(lq_alloc_count[t*SLOT_CNT_W+:SLOT_CNT_W]);
