@@ -749,18 +749,20 @@ returned by a commit or a drain in cycle ``n`` is counted in room from cycle
 
 The quantities below are worked out per queue, with minimum ``M`` (16 or 12),
 pool ``P`` (32 or 24), half the queue ``M + P/2`` (32 or 24), count ``c[t]``
-of thread ``t`` after the cycle's allocations and ``o`` the other thread.
+of thread ``t`` after the cycle's allocations and ``o`` the other thread. A
+take of thread ``t`` is counted when ``c[t]`` is at least ``M - 1`` (15 or 11)
+after it.
 
 =============  ==============================================================
 Quantity       Value
 =============  ==============================================================
 ``u[t]``       Unused minimum, ``max(M - c[t], 0)``
 ``F``          Free pool, ``P - max(c[0] - M, 0) - max(c[1] - M, 0)``
-``d[t]``       Contention countdown flop, loaded with 15 at the end of a
-               cycle in which the thread takes an entry of the queue and
-               lowered by one, down to 0, at the end of any other cycle
-``con[t]``     Contends, ``d[t] > 0`` or the thread takes an entry of the
-               queue in the cycle
+``d[t]``       Contention countdown flop, loaded with 127 at the end of a
+               cycle in which the thread makes a counted take of the queue
+               and lowered by one, down to 0, at the end of any other cycle
+``con[t]``     Contends, ``d[t] > 0`` or the thread makes a counted take of
+               the queue in the cycle
 ``cap[t]``     Capped, ``c[t] >= M + P/2`` and ``c[o] < M + P/2`` and
                ``con[o]``
 ``own[t]``     ``min(u[t], 2)``, or 0 when the thread is blocked
@@ -768,12 +770,14 @@ Quantity       Value
 ``room[t]``    ``own[t] + pool[t]``
 =============  ==============================================================
 
-A thread contends in the room offered in each of the 16 cycles after a cycle
-in which it took an entry of the queue. A capped thread holds more than its
-minimum and is offered no room at all, while the other thread is offered the
-free pool up to its lack by the rules below. At most one thread is capped.
-When the other thread stops taking entries, its contention and the cap end
-16 cycles after its last take.
+A thread contends in the room offered in each of the 128 cycles after a
+cycle in which it made a counted take of the queue. A capped thread holds
+more than its minimum and is offered no room at all, while the other thread
+is offered the free pool up to its lack by the rules below. At most one
+thread is capped. When the other thread stops taking entries near its
+minimum, its contention and the cap end 128 cycles after its last counted
+take. A thread far below its minimum needs no pool entry, and its takes do
+not hold the other thread back.
 
 The pool part ``pool[t]`` is chosen by the first rule of the following table
 that applies, with ``H`` equal to ``F`` divided by two and rounded down.
@@ -806,9 +810,12 @@ allocation counts select a pair, and a flush of one thread on the port selects
 the other thread's room alone. The unused minimum is capped at four and the
 free pool at six, so the prepared values are three bits wide. For the cap each
 thread's count flop is compared with half the queue less zero, one and two,
-and a pair's own takes stand in for the contention of that cycle, so the cap
-adds no adder and nothing behind the allocation counts. The countdown width
-and window are ``CONTEND_W`` and ``CONTEND_CYCLES`` (4 and 16).
+and with ``M - 1`` less one and two for the counted take. A pair's own
+counted takes stand in for the contention of that cycle, and the allocation
+counts select the compare that reloads the countdown, so the cap adds no
+adder and nothing behind the allocation counts beyond the existing select.
+The countdown width and window are ``CONTEND_W`` and ``CONTEND_CYCLES`` (7
+and 128).
 
 5.2 Ready
 ---------
@@ -816,6 +823,8 @@ and window are ``CONTEND_W`` and ``CONTEND_CYCLES`` (4 and 16).
 A thread is blocked for a cycle when its ready flop is low in that cycle.
 A blocked thread is offered no room, and its share of a short pool goes to
 the other thread. The cap of Section 5.1 lowers room only and never ready.
+A blocked thread keeps contending while its countdown runs, so a thread that
+it caps stays capped and neither thread is offered pool entries then.
 Ready is lowered as the following table gives.
 
 =============================  ================================================
