@@ -13,11 +13,22 @@ module tb_nas_alloc;
 
   localparam ROB_LIMIT    = 120;
   localparam RANDOM_END   = 40000;
-  localparam ROUND_CYCLES = 1300;
+  localparam ROUND_CYCLES = 1600;
   localparam ROUNDS       = 4;
   localparam CYCLES       = RANDOM_END + ROUNDS * ROUND_CYCLES;
   localparam LQ_MAX       = LQ_MIN + LQ_POOL;
   localparam SQ_MAX       = SQ_MIN + SQ_POOL;
+  localparam LQ_HALF      = LQ_MIN + LQ_POOL / 2;
+  localparam SQ_HALF      = SQ_MIN + SQ_POOL / 2;
+  localparam LQ_COUNTED   = LQ_MIN - 1;
+  localparam SQ_COUNTED   = SQ_MIN - 1;
+  localparam LOW_HOLD     = 4;
+  localparam LOW_END      = 1400;
+  localparam NEVER        = -1000000;
+
+  // The contention window is written out here and not taken from the RTL
+  // parameter, so a wrong parameter fails the test.
+  localparam CONTEND_WINDOW = 128;
 
   // ===========================================================================
   // DUT
@@ -151,6 +162,10 @@ module tb_nas_alloc;
   bit     ready_pred [NAS_THREADS];
   int     room_pred  [2][NAS_THREADS];
   int     room_turn  [2];
+  int     last_take  [2][NAS_THREADS];
+  int     last_low   [2][NAS_THREADS];
+  int     room_base  [2][NAS_THREADS];
+  int     edge_last  [2];
   int     busy_left  [NAS_THREADS];
   bit     hold_prev;
   bit     flush_prev;
@@ -175,6 +190,12 @@ module tb_nas_alloc;
   int     stat_pool_max [NAS_THREADS];
   int     stat_both_last [2];
   int     stat_odd_split [2];
+  int     stat_capped [2];
+  int     stat_cap_room [2];
+  int     stat_lapse [2];
+  int     stat_edge [2];
+  int     stat_low_takes [2];
+  int     stat_low_free [2];
   int     stat_train;
   int     stat_busy;
   int     stat_rounds;
@@ -230,48 +251,75 @@ module tb_nas_alloc;
   // and from the free pool after it. When the pool cannot cover what both
   // lack, a thread that lacks no more than half the pool gets what it lacks
   // and the other the rest. Otherwise each gets half, and the odd entry goes
-  // to the threads in turn. A blocked thread is offered nothing.
-  task automatic predict_room(input int q, input int count0, input int count1,
-                              input bit block0, input bit block1);
-    int minimum;
-    int free;
+  // to the threads in turn. A blocked thread is offered nothing. A thread at
+  // half the queue or more lacks nothing from the pool while the other
+  // thread contends and holds less than half.
+  function automatic void split_pool(input int free, input int need0, input int need1,
+                                     input int turn, output int share0, output int share1,
+                                     output bit by_turn);
     int half;
-    int counts  [NAS_THREADS];
-    bit blocked [NAS_THREADS];
-    int own     [NAS_THREADS];
-    int need    [NAS_THREADS];
-    int share   [NAS_THREADS];
-    minimum    = (q == 0) ? LQ_MIN : SQ_MIN;
-    free       = (q == 0) ? LQ_POOL : SQ_POOL;
-    counts[0]  = count0;
-    counts[1]  = count1;
-    blocked[0] = block0;
-    blocked[1] = block1;
+    half    = free / 2;
+    by_turn = 1'b0;
+    if (need0 + need1 <= free) begin
+      share0 = need0;
+      share1 = need1;
+    end else if (need0 > half && need1 > half) begin
+      share0  = half;
+      share1  = half;
+      by_turn = (free % 2 == 1);
+      if (by_turn && turn == 0) share0++;
+      if (by_turn && turn == 1) share1++;
+    end else if (need0 <= half) begin
+      share0 = need0;
+      share1 = free - need0;
+    end else begin
+      share1 = need1;
+      share0 = free - need1;
+    end
+  endfunction
+
+  task automatic predict_room(input int q, input int count0, input int count1,
+                              input bit block0, input bit block1,
+                              input bit contend0, input bit contend1);
+    int minimum;
+    int half_queue;
+    int free;
+    int counts   [NAS_THREADS];
+    bit blocked  [NAS_THREADS];
+    bit contends [NAS_THREADS];
+    bit capped   [NAS_THREADS];
+    int own      [NAS_THREADS];
+    int lack     [NAS_THREADS];
+    int need     [NAS_THREADS];
+    int share    [NAS_THREADS];
+    int open     [NAS_THREADS];
+    bit by_turn;
+    bit open_turn;
+    minimum     = (q == 0) ? LQ_MIN : SQ_MIN;
+    half_queue  = (q == 0) ? LQ_HALF : SQ_HALF;
+    free        = (q == 0) ? LQ_POOL : SQ_POOL;
+    counts[0]   = count0;
+    counts[1]   = count1;
+    blocked[0]  = block0;
+    blocked[1]  = block1;
+    contends[0] = contend0;
+    contends[1] = contend1;
     for (int t = 0; t < NAS_THREADS; t++) begin
-      free    -= at_least(counts[t] - minimum, 0);
-      own[t]   = blocked[t] ? 0 : at_most(at_least(minimum - counts[t], 0), 2);
-      need[t]  = blocked[t] ? 0 : 2 - own[t];
+      free     -= at_least(counts[t] - minimum, 0);
+      capped[t] = counts[t] >= half_queue && contends[1-t] && counts[1-t] < half_queue;
+      own[t]    = blocked[t] ? 0 : at_most(at_least(minimum - counts[t], 0), 2);
+      lack[t]   = blocked[t] ? 0 : 2 - own[t];
+      need[t]   = capped[t] ? 0 : lack[t];
     end
     if (free < 0) fail($sformatf("queue %0d holds more than its pool", q));
-    half = free / 2;
-    if (need[0] + need[1] <= free) begin
-      share[0] = need[0];
-      share[1] = need[1];
-    end else if (need[0] > half && need[1] > half) begin
-      share[0] = half;
-      share[1] = half;
-      if (free % 2 == 1) begin
-        share[room_turn[q]]++;
-        room_turn[q] = 1 - room_turn[q];
-      end
-    end else if (need[0] <= half) begin
-      share[0] = need[0];
-      share[1] = free - need[0];
-    end else begin
-      share[1] = need[1];
-      share[0] = free - need[1];
-    end
+    split_pool(free, need[0], need[1], room_turn[q], share[0], share[1], by_turn);
+    split_pool(free, lack[0], lack[1], room_turn[q], open[0], open[1], open_turn);
+    if (by_turn) room_turn[q] = 1 - room_turn[q];
     for (int t = 0; t < NAS_THREADS; t++) room_pred[q][t] = own[t] + share[t];
+
+    // how often the cap is met and how often it changes the room
+    if ((capped[0] && !blocked[0]) || (capped[1] && !blocked[1])) stat_capped[q]++;
+    if (share[0] != open[0] || share[1] != open[1]) stat_cap_room[q]++;
   endtask
 
   task automatic model_reset();
@@ -286,9 +334,17 @@ module tb_nas_alloc;
       room_pred[0][t] = 0;
       room_pred[1][t] = 0;
       busy_left[t]    = 0;
+      last_take[0][t] = NEVER;
+      last_take[1][t] = NEVER;
+      last_low[0][t]  = NEVER;
+      last_low[1][t]  = NEVER;
+      room_base[0][t] = 0;
+      room_base[1][t] = 0;
     end
     room_turn[0] = 0;
     room_turn[1] = 0;
+    edge_last[0] = NEVER;
+    edge_last[1] = NEVER;
     for (int e = 0; e < n_lq; e++) begin
       lq_busy[e] = 1'b0;
       lq_rob[e]  = 0;
@@ -329,7 +385,8 @@ module tb_nas_alloc;
   // ===========================================================================
   // Random phases:
   //   0  balanced traffic
-  //   1  thread 0 never commits, so it fills its share and the pool
+  //   1  thread 0 never commits, so it fills its share and, while thread 1
+  //      takes entries and holds less than half, half of each queue
   //   2  many flushes
   //   3  hold, training, flush-busy and AMO back-pressure, single-thread bursts
   // Directed rounds after RANDOM_END, one thread "big" and the other "small",
@@ -337,14 +394,20 @@ module tb_nas_alloc;
   //   10 empty both threads
   //   11 big fills alone and must stop at exactly its maximum
   //   12 small fills and must stop at exactly its minimum
-  //   13 big loses its youngest ops, both fill, commit and flush, so both
-  //      are offered the last pool entries
-  //   14 both fill without commits until the queues are full
+  //   13 big loses its youngest ops, both fill, commit and flush, so big is
+  //      capped at half while small takes entries below half
+  //   14 small leaves and then takes entries only while it holds fewer
+  //      than LOW_HOLD of a queue. Big is capped up to exactly one window
+  //      after small's last counted take, is offered room in the next
+  //      cycle, and must reach exactly its maximum while small keeps taking
+  //      entries far below its minimum.
+  //   15 both fill without commits until the queues are full
   localparam PHASE_EMPTY    = 10;
   localparam PHASE_BIG      = 11;
   localparam PHASE_SMALL    = 12;
   localparam PHASE_CONTEND  = 13;
-  localparam PHASE_SETTLE   = 14;
+  localparam PHASE_LAPSE    = 14;
+  localparam PHASE_SETTLE   = 15;
 
   int pct_disp;
   int pct_commit [NAS_THREADS];
@@ -398,6 +461,10 @@ module tb_nas_alloc;
         pct_disp = 100; pct_commit[0] = 10; pct_commit[1] = 10; pct_flush = 2;
         pct_drain = 50; pct_hold = 0; pct_amo_low = 0;
       end
+      PHASE_LAPSE: begin
+        pct_disp = 100; pct_commit[big] = 0; pct_commit[1-big] = 100; pct_flush = 0;
+        pct_drain = 100; pct_hold = 0; pct_amo_low = 0;
+      end
       default: begin
         pct_disp = 100; pct_commit[0] = 0; pct_commit[1] = 0; pct_flush = 0;
         pct_drain = 0; pct_hold = 0; pct_amo_low = 0;
@@ -411,6 +478,7 @@ module tb_nas_alloc;
     if (offset < 600) return PHASE_BIG;
     if (offset < 750) return PHASE_SMALL;
     if (offset < 1150) return PHASE_CONTEND;
+    if (offset < 1450) return PHASE_LAPSE;
     return PHASE_SETTLE;
   endfunction
 
@@ -436,6 +504,10 @@ module tb_nas_alloc;
         expect_counts("small after big", big, LQ_MAX, SQ_MAX);
         expect_counts("small after big", 1 - big, LQ_MIN, SQ_MIN);
       end
+      PHASE_SETTLE: begin
+        expect_counts("small left", big, LQ_MAX, SQ_MAX);
+        expect_counts("small left", 1 - big, 0, 0);
+      end
       PHASE_EMPTY: begin
         if (lq_count(0) + lq_count(1) != LQ_ENTRIES || sq_count(0) + sq_count(1) != SQ_ENTRIES ||
             lq_count(0) < LQ_MIN || lq_count(1) < LQ_MIN ||
@@ -448,6 +520,49 @@ module tb_nas_alloc;
       default: begin
       end
     endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cap edge in the lapse round
+  // ---------------------------------------------------------------------------
+  // Room of this cycle was worked out from room_base. While big holds half
+  // a queue or more and small less than half, big is offered nothing up to
+  // and including the cycle one window after small's last counted take, and
+  // with two or more free pool entries it is offered room in every later
+  // cycle, whatever small takes far below its minimum.
+  task automatic check_lapse_edge();
+    for (int q = 0; q < 2; q++) begin
+      int minimum;
+      int half_queue;
+      int held;
+      int other;
+      int free;
+      int room;
+      int since;
+      minimum    = (q == 0) ? LQ_MIN : SQ_MIN;
+      half_queue = (q == 0) ? LQ_HALF : SQ_HALF;
+      free       = (q == 0) ? LQ_POOL : SQ_POOL;
+      held       = room_base[q][big];
+      other      = room_base[q][1-big];
+      free      -= at_least(held - minimum, 0) + at_least(other - minimum, 0);
+      room       = room_out((q == 0) ? disp_lq_room : disp_sq_room, big);
+      since      = cycle - last_take[q][1-big];
+      if (ready_pred[big] && !sq_flush_busy[big] && held >= half_queue && other < half_queue) begin
+        if (since <= CONTEND_WINDOW && room != 0) begin
+          fail($sformatf("queue %0d: big offered %0d entries %0d cycles after the last counted take",
+                         q, room, since));
+        end
+        if (since > CONTEND_WINDOW && free >= 2 && room == 0) begin
+          fail($sformatf("queue %0d: big offered nothing %0d cycles after the last counted take",
+                         q, since));
+        end
+        if (since == CONTEND_WINDOW && room == 0) edge_last[q] = cycle;
+        if (since == CONTEND_WINDOW + 1 && room != 0 && edge_last[q] == cycle - 1) stat_edge[q]++;
+        if (since > CONTEND_WINDOW && cycle - last_low[q][1-big] <= CONTEND_WINDOW && room != 0) begin
+          stat_low_free[q]++;
+        end
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -469,6 +584,12 @@ module tb_nas_alloc;
     stat_pool_max[0] = 0; stat_pool_max[1] = 0;
     stat_both_last[0] = 0; stat_both_last[1] = 0;
     stat_odd_split[0] = 0; stat_odd_split[1] = 0;
+    stat_capped[0] = 0; stat_capped[1] = 0;
+    stat_cap_room[0] = 0; stat_cap_room[1] = 0;
+    stat_lapse[0] = 0; stat_lapse[1] = 0;
+    stat_edge[0] = 0; stat_edge[1] = 0;
+    stat_low_takes[0] = 0; stat_low_takes[1] = 0;
+    stat_low_free[0] = 0; stat_low_free[1] = 0;
     stat_train = 0; stat_busy = 0; stat_rounds = 0;
     big = 1;
     ops_max = DISP_SLOTS;
@@ -665,6 +786,18 @@ module tb_nas_alloc;
           sq_left[t] = room_out(disp_sq_room, t);
           sent[t]    = 0;
         end
+
+        // small stays far below its minimum and leaves again before the
+        // round settles
+        if (phase == PHASE_LAPSE) begin
+          if ((cycle - RANDOM_END) % ROUND_CYCLES < LOW_END) begin
+            lq_left[1-big] = at_least(at_most(lq_left[1-big], LOW_HOLD - lq_count(1 - big)), 0);
+            sq_left[1-big] = at_least(at_most(sq_left[1-big], LOW_HOLD - sq_count(1 - big)), 0);
+          end else begin
+            lq_left[1-big] = 0;
+            sq_left[1-big] = 0;
+          end
+        end
         for (int s = 0; s < DISP_SLOTS; s++) begin
           int t;
           int r;
@@ -731,6 +864,7 @@ module tb_nas_alloc;
         end
       end
       if (alloc_hold_ack && disp_ready != '0) fail("ready high under hold ack");
+      if (phase == PHASE_LAPSE) check_lapse_edge();
 
       // the last pool entries offered to both threads in one cycle
       for (int q = 0; q < 2; q++) begin
@@ -816,6 +950,7 @@ module tb_nas_alloc;
         int  base_sq  [NAS_THREADS];
         int  sq_before[NAS_THREADS];
         bit  blocked  [NAS_THREADS];
+        bit  contend  [2][NAS_THREADS];
         for (int t = 0; t < NAS_THREADS; t++) begin
           use_load[t]  = 0;
           use_store[t] = 0;
@@ -905,15 +1040,50 @@ module tb_nas_alloc;
         end
 
         // ready and room for the next cycle, from the occupancy after this
-        // cycle's allocations and before its frees
+        // cycle's allocations and before its frees. A take counts when it
+        // leaves the thread at its minimum less one or more, and a thread
+        // contends for the next cycle when it made a counted take of the
+        // queue in this cycle or in the window less one before.
         for (int t = 0; t < NAS_THREADS; t++) begin
           ready_pred[t] = !pred_hold_req && !(flush_valid && flush_thread == t) &&
               !pred_train_pending[t] && !sq_flush_busy[t];
           blocked[t] = !ready_pred[t];
+          room_base[0][t] = base_lq[t] + use_load[t];
+          room_base[1][t] = base_sq[t] + use_store[t];
+          if (use_load[t] > 0) begin
+            if (room_base[0][t] >= LQ_COUNTED) begin
+              last_take[0][t] = cycle;
+            end else begin
+              last_low[0][t] = cycle;
+              if (phase == PHASE_LAPSE) stat_low_takes[0]++;
+            end
+          end
+          if (use_store[t] > 0) begin
+            if (room_base[1][t] >= SQ_COUNTED) begin
+              last_take[1][t] = cycle;
+            end else begin
+              last_low[1][t] = cycle;
+              if (phase == PHASE_LAPSE) stat_low_takes[1]++;
+            end
+          end
+          for (int q = 0; q < 2; q++) contend[q][t] = cycle - last_take[q][t] < CONTEND_WINDOW;
         end
-        predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1]);
+        predict_room(0, base_lq[0] + use_load[0], base_lq[1] + use_load[1], blocked[0], blocked[1],
+                     contend[0][0], contend[0][1]);
         predict_room(1, base_sq[0] + use_store[0], base_sq[1] + use_store[1], blocked[0],
-                     blocked[1]);
+                     blocked[1], contend[1][0], contend[1][1]);
+
+        // a thread at half or more whose cap lapses with this cycle
+        for (int t = 0; t < NAS_THREADS; t++) begin
+          if (base_lq[t] + use_load[t] >= LQ_HALF &&
+              cycle - last_take[0][1-t] == CONTEND_WINDOW - 1) begin
+            stat_lapse[0]++;
+          end
+          if (base_sq[t] + use_store[t] >= SQ_HALF &&
+              cycle - last_take[1][1-t] == CONTEND_WINDOW - 1) begin
+            stat_lapse[1]++;
+          end
+        end
         for (int t = 0; t < NAS_THREADS; t++) begin
           load_tail[t]  = (load_tail[t] + use_load[t]) & 8'h7f;
           store_tail[t] = (store_tail[t] + use_store[t]) & 8'h7f;
@@ -1008,11 +1178,22 @@ module tb_nas_alloc;
              stat_pool_max[0], stat_pool_max[1], stat_train, stat_busy);
     $display("last pool entries offered to both threads: LQ %0d SQ %0d cycles, odd entry split: LQ %0d SQ %0d cycles",
              stat_both_last[0], stat_both_last[1], stat_odd_split[0], stat_odd_split[1]);
+    $display("cap met in LQ %0d SQ %0d cycles, decided the room in LQ %0d SQ %0d cycles, lapsed at half or more LQ %0d SQ %0d times",
+             stat_capped[0], stat_capped[1], stat_cap_room[0], stat_cap_room[1], stat_lapse[0],
+             stat_lapse[1]);
+    $display("cap ended one window after the last counted take in LQ %0d SQ %0d rounds",
+             stat_edge[0], stat_edge[1]);
+    $display("takes far below the minimum in the lapse round LQ %0d SQ %0d, other thread not capped beside them LQ %0d SQ %0d cycles",
+             stat_low_takes[0], stat_low_takes[1], stat_low_free[0], stat_low_free[1]);
     $display("directed rounds settled %0d of %0d", stat_rounds, ROUNDS);
     if (stat_flushes == 0 || stat_lq_kills == 0 || stat_sq_kills == 0 || stat_drains == 0 ||
         stat_pool_max[0] < LQ_MAX || stat_pool_max[1] < LQ_MAX || stat_train == 0 ||
         stat_busy == 0 || stat_both_last[0] == 0 || stat_both_last[1] == 0 ||
-        stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_rounds != ROUNDS) begin
+        stat_odd_split[0] == 0 || stat_odd_split[1] == 0 || stat_cap_room[0] == 0 ||
+        stat_cap_room[1] == 0 || stat_lapse[0] == 0 || stat_lapse[1] == 0 ||
+        stat_edge[0] != ROUNDS || stat_edge[1] != ROUNDS || stat_low_takes[0] == 0 ||
+        stat_low_takes[1] == 0 || stat_low_free[0] == 0 || stat_low_free[1] == 0 ||
+        stat_rounds != ROUNDS) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin
