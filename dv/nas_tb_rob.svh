@@ -106,6 +106,14 @@
     int                room_lq[THREADS];
     int                room_sq[THREADS];
 
+    // exact pool split, per queue (0 LQ, 1 SQ)
+    localparam longint ROOM_LAG    = 1;
+    localparam longint LEAVE_DELAY = 8;
+    longint            room_moved[2];
+    longint            both_ready_at;
+    nas_inst           leaving[$];
+    longint            leave_until;
+
     // operand deliveries
     nas_inst           ld_wait[$];
     nas_inst           st_wait[$];
@@ -193,6 +201,11 @@
       holders.delete();
       last_take          = -1;
       last_return        = -1;
+      room_moved[0]      = cycle;
+      room_moved[1]      = cycle;
+      both_ready_at      = NEVER;
+      leaving.delete();
+      leave_until        = -1;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         lq_owner[i] = null;
         lq_hist[i].delete();
@@ -494,15 +507,103 @@
       end
       for (int i = holders.size() - 1; i >= 0; i--) begin
         nas_inst x;
+        int      q;
         x = holders[i];
+        q = takes_lq(x) ? 0 : 1;
         if (!holds_for_room(x, cycle)) begin
           if (cycle > last_return) last_return = cycle;
+          if (cycle > room_moved[q]) room_moved[q] = cycle;
+          if (!x.flushed && takes_sq(x) && !x.is_store()) leaving.push_back(x);
           holders.delete(i);
-        end else if (takes_lq(x)) held_lq[x.op.thread]++;
-        else if (takes_sq(x)) held_sq[x.op.thread]++;
+          continue;
+        end
+        if (x.acc_cycle == cycle - 1 && cycle > room_moved[q]) room_moved[q] = cycle;
+        if (q == 0) held_lq[x.op.thread]++;
+        else held_sq[x.op.thread]++;
       end
+      check_leaving();
+      if (vif.disp_ready !== 2'b11) both_ready_at = NEVER;
+      else if (both_ready_at == NEVER) both_ready_at = cycle;
       check_room_queue("lq", vif.disp_lq_room, LQ_ENTRIES, LQ_MIN, held_lq, room_lq);
       check_room_queue("sq", vif.disp_sq_room, SQ_ENTRIES, SQ_MIN, held_sq, room_sq);
+      check_room_split("lq", 0, LQ_ENTRIES, LQ_MIN, held_lq, room_lq);
+      check_room_split("sq", 1, SQ_ENTRIES, SQ_MIN, held_sq, room_sq);
+    endfunction
+
+    // A committed SC or AMO leaves the SQ behind the older stores of its
+    // thread, at a time the ports do not show. The split check of the SQ
+    // waits until those stores have drained and LEAVE_DELAY cycles more.
+    function void check_leaving();
+      for (int i = leaving.size() - 1; i >= 0; i--) begin
+        bit older;
+        older = 1'b0;
+        foreach (holders[k])
+          if (holders[k].op.thread == leaving[i].op.thread && holders[k].is_store() &&
+              holders[k].op.index < leaving[i].op.index)
+            older = 1'b1;
+        if (older) continue;
+        if (cycle + LEAVE_DELAY > leave_until) leave_until = cycle + LEAVE_DELAY;
+        leaving.delete(i);
+      end
+    endfunction
+
+    // Room of thread t when thread first is served first: the unused
+    // minimum, then the free pool beyond both unused minimums, up to two.
+    function int split_room(int entries, int least, input int held[THREADS], int first, int t);
+      int unused[THREADS];
+      int need[THREADS];
+      int free_beyond;
+      int given;
+      free_beyond = entries;
+      for (int u = 0; u < THREADS; u++) begin
+        free_beyond -= held[u] > least ? held[u] : least;
+        unused[u] = held[u] < least ? least - held[u] : 0;
+        need[u]   = unused[u] < 2 ? 2 - unused[u] : 0;
+      end
+      if (free_beyond < 0) free_beyond = 0;
+      given = need[first] < free_beyond ? need[first] : free_beyond;
+      if (t != first) given = need[t] < free_beyond - given ? need[t] : free_beyond - given;
+      return unused[t] + given > 2 ? 2 : unused[t] + given;
+    endfunction
+
+    // A short pool goes first to the thread holding fewer entries and what
+    // is left to the other. Room may lag a take or a return for ROOM_LAG
+    // cycles, and room read while a thread is not ready is not specified, so
+    // only cycles past both are checked. Equal holdings take either order.
+    function void check_room_split(string name, int q, int entries, int least,
+                                   input int held[THREADS], input int room[THREADS]);
+      int want[THREADS][THREADS];
+      int free_beyond;
+      int fewer;
+      bit ok;
+      if (vif.disp_ready !== 2'b11 || cycle - both_ready_at < ROOM_LAG ||
+          cycle - room_moved[q] < ROOM_LAG || $isunknown(vif.disp_lq_room) ||
+          $isunknown(vif.disp_sq_room))
+        return;
+      if (q == 1 && (leaving.size() != 0 || cycle < leave_until)) return;
+      free_beyond = entries;
+      for (int t = 0; t < THREADS; t++) free_beyond -= held[t] > least ? held[t] : least;
+      if (free_beyond < 0) return;
+      for (int f = 0; f < THREADS; f++)
+        for (int t = 0; t < THREADS; t++) want[f][t] = split_room(entries, least, held, f, t);
+      fewer = held[0] < held[1] ? 0 : held[1] < held[0] ? 1 : -1;
+      if (fewer >= 0) ok = room[0] == want[fewer][0] && room[1] == want[fewer][1];
+      else ok = (room[0] == want[0][0] && room[1] == want[0][1]) ||
+                (room[0] == want[1][0] && room[1] == want[1][1]);
+      if (want[0][0] + want[0][1] == 4) stats.bump({"room_", name, "_split_none"});
+      else begin
+        stats.bump({"room_", name, "_split"});
+        if (fewer < 0 && want[0][0] != want[1][0]) stats.bump({"room_", name, "_split_tie"});
+      end
+      if (ok) return;
+      if (fewer >= 0)
+        fail($sformatf("%s room %0d and %0d with thread 0 holding %0d, thread 1 holding %0d and %0d pool entries free, expected %0d and %0d with thread %0d served first as it holds fewer",
+                       name, room[0], room[1], held[0], held[1], free_beyond,
+                       want[fewer][0], want[fewer][1], fewer));
+      else
+        fail($sformatf("%s room %0d and %0d with both threads holding %0d and %0d pool entries free, expected %0d and %0d or %0d and %0d",
+                       name, room[0], room[1], held[0], free_beyond, want[0][0], want[0][1],
+                       want[1][0], want[1][1]));
     endfunction
 
     function void sample_dispatch();
@@ -597,6 +698,9 @@
         end
         if (drv_flush && drv_flush_thread == t) begin
           stats.bump("disp_dropped_by_flush");
+          // the block may hold a dropped op's entry as it holds a flushed one
+          if (op.kind inside {KIND_LOAD, KIND_LR}) room_moved[0] = cycle + 2;
+          else if (op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) room_moved[1] = cycle + 2;
           continue;
         end
         if (drv_flush && drv_flush_thread != t) stats.bump("disp_other_thread_in_flush");
