@@ -23,6 +23,11 @@
     int                miss_next[THREADS];
 
     // pool corner
+    localparam int     MIN_EPISODES   = 8;
+    localparam int     EQUAL_EPISODES = 4;
+    localparam int     EQUAL_ROUNDS   = 6;
+    localparam longint EQUAL_QUIET    = 12;
+
     int                fill_rate;
     int                low_thread;
     int                high_thread;
@@ -38,7 +43,24 @@
     int                contests;
     string             win_order;
     longint            episode_at;
-    longint            fill_cycles[8];
+    longint            fill_cycles[MIN_EPISODES];
+    int                low_last;
+    int                fewer_wins;
+    int                more_wins;
+
+    // pool corner, equal holdings
+    int                open_ptr[THREADS];
+    longint            open_at;
+    int                served_first;
+    longint            equal_fill_cycles[EQUAL_EPISODES];
+    int                tie_last;
+    int                ties;
+    int                tie_wins[THREADS];
+    int                tie_both;
+    int                tie_repeats;
+    string             tie_order;
+    int                uneven;
+    int                uneven_lost;
 
     // fairness
     localparam longint    ALIAS_WARM      = 1500;
@@ -351,9 +373,15 @@
     // =========================================================================
     // Eight episodes: each thread in turn holds its minimum while the other
     // takes the whole pool, one or two ops a cycle per thread, and the last
-    // pool entries are then fought over in the LQ or the SQ.
+    // pool entries are then fought over in the LQ or the SQ. Four more
+    // episodes follow in which both threads hold half of the contested queue.
     function void pool_begin();
       int base_low;
+      if (episode == 0) pool_clear();
+      if (episode >= MIN_EPISODES) begin
+        pool_equal_begin();
+        return;
+      end
       fill_rate     = episode < 4 ? 1 : 2;
       low_thread    = episode % 2;
       high_thread   = 1 - low_thread;
@@ -365,7 +393,9 @@
       add_mix(high_thread, LQ_THREAD_MAX, SQ_THREAD_MAX);
       fill_end[high_thread] = rob.prog[high_thread].size();
       base_low = rob.prog[low_thread].size();
-      add_mix(low_thread, LQ_MIN, SQ_MIN);
+      add_mix(low_thread, LQ_MIN - 2, SQ_MIN - 2);
+      low_last = rob.prog[low_thread].size();
+      add_mix(low_thread, 2, 2);
       fill_end[low_thread] = rob.prog[low_thread].size();
       for (int t = 0; t < THREADS; t++)
         add_mix(t, contest_store ? 0 : 16, contest_store ? 16 : 0);
@@ -376,19 +406,43 @@
       next_stage();
     endfunction
 
+    function void pool_clear();
+      contests    = 0;
+      win_order   = "";
+      fewer_wins  = 0;
+      more_wins   = 0;
+      ties        = 0;
+      tie_both    = 0;
+      tie_repeats = 0;
+      tie_order   = "";
+      uneven      = 0;
+      uneven_lost = 0;
+      for (int t = 0; t < THREADS; t++) begin
+        wins[t]     = 0;
+        tie_wins[t] = 0;
+      end
+    endfunction
+
     function void pool_sample();
       case (stage)
         0: if (quiet()) pool_begin();
-        // the thread at its minimum starts so that both end together
+        // The thread at its minimum starts so that both end together, and
+        // keeps two entries of its minimum in each queue until the other is
+        // full. A thread holding fewer entries is offered the pool first,
+        // also while it has no op for that queue.
         1: begin
           if (rob.disp_ptr[high_thread] >= fill_end[high_thread] - LQ_MIN - SQ_MIN) begin
-            rob.disp_limit[low_thread] = fill_end[low_thread];
+            rob.disp_limit[low_thread] = low_last;
             next_stage();
           end else if (cycle - stage_at > 600)
             stop($sformatf("thread %0d dispatched %0d of %0d ops in 600 cycles with the queues nearly empty",
                            high_thread, rob.disp_ptr[high_thread], fill_end[high_thread]));
         end
-        2: if (cycle - rob.last_take > 30) pool_check_fill();
+        2: begin
+          if (rob.disp_ptr[high_thread] == fill_end[high_thread])
+            rob.disp_limit[low_thread] = fill_end[low_thread];
+          if (cycle - rob.last_take > 30) pool_check_fill();
+        end
         3: if (cycle - stage_at >= 20) begin
           if (rob.last_take >= stage_at)
             stop($sformatf("an op was accepted while thread %0d held its minimum and thread %0d its maximum",
@@ -401,8 +455,26 @@
         6: if (quiet()) begin
           episode++;
           stage = 0;
-          if (episode == 8) finished = 1'b1;
+          if (episode == MIN_EPISODES + EQUAL_EPISODES) finished = 1'b1;
         end
+        10: begin
+          if (rob.disp_ptr[0] == fill_end[0] && rob.disp_ptr[1] == fill_end[1] &&
+              cycle - rob.last_take > 30)
+            pool_equal_check_fill();
+          else if (cycle - stage_at > 600)
+            stop($sformatf("episode %0d: threads dispatched %0d and %0d of %0d and %0d ops in 600 cycles",
+                           episode, rob.disp_ptr[0], rob.disp_ptr[1], fill_end[0], fill_end[1]));
+        end
+        // quiet from the last free, which follows the last commit by a cycle
+        11: begin
+          if (!released_done()) stage_at = cycle;
+          else if (cycle - stage_at > EQUAL_QUIET && cycle - rob.last_take > EQUAL_QUIET &&
+                   cycle - rob.last_return > EQUAL_QUIET)
+            pool_equal_open();
+        end
+        12: if (cycle - open_at > EQUAL_QUIET && cycle - rob.last_take > EQUAL_QUIET &&
+                cycle - rob.last_return > EQUAL_QUIET)
+          pool_equal_close();
         default: ;
       endcase
     endfunction
@@ -477,21 +549,19 @@
     endfunction
 
     // Once nothing moves, no thread may wait for an entry of a queue that
-    // has one free for it.
-    function void pool_settle();
-      int after[THREADS];
+    // the split rule offers it. With equal holdings the thread served first
+    // is not known, so a thread waits wrongly only if both orders offer it.
+    function bit pool_none_waits();
       for (int t = 0; t < THREADS; t++) begin
         nas_op op;
         int    held[THREADS];
         int    least;
         int    entries;
-        int    free_beyond;
-        int    unused;
-        after[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+        int    offered;
         if (vif.disp_ready[t] !== 1'b1) begin
-          stop($sformatf("episode %0d round %0d: disp_ready[%0d] is low 20 cycles after the last flush, commit or acceptance",
-                         episode, round, t));
-          return;
+          stop($sformatf("episode %0d round %0d: disp_ready[%0d] is low %0d cycles after the last flush, commit or acceptance",
+                         episode, round, t, episode < MIN_EPISODES ? 20 : EQUAL_QUIET));
+          return 1'b0;
         end
         if (rob.disp_ptr[t] >= rob.prog[t].size()) continue;
         op = rob.prog[t][rob.disp_ptr[t]];
@@ -500,16 +570,29 @@
         entries = op.kind == KIND_LOAD ? LQ_ENTRIES : SQ_ENTRIES;
         for (int u = 0; u < THREADS; u++)
           held[u] = op.kind == KIND_LOAD ? rob.held_lq[u] : rob.held_sq[u];
-        free_beyond = entries;
-        for (int u = 0; u < THREADS; u++) free_beyond -= held[u] > least ? held[u] : least;
-        unused = held[t] < least ? least - held[t] : 0;
-        if (unused + free_beyond > 0) begin
-          stop($sformatf("episode %0d round %0d: thread %0d waits with its next %s while %0d entries are free to it (thread 0 holds %0d, thread 1 holds %0d, room %0d)",
-                         episode, round, t, kind_name(op.kind), unused + free_beyond, held[0],
-                         held[1], op.kind == KIND_LOAD ? rob.room_lq[t] : rob.room_sq[t]));
-          return;
+        if (held[0] != held[1])
+          offered = rob.split_room(entries, least, held, held[0] < held[1] ? 0 : 1, t);
+        else begin
+          offered = rob.split_room(entries, least, held, 0, t);
+          if (rob.split_room(entries, least, held, 1, t) < offered)
+            offered = rob.split_room(entries, least, held, 1, t);
+        end
+        if (offered > 0) begin
+          stop($sformatf("episode %0d round %0d: thread %0d waits with its next %s while %0d entries are offered to it (thread 0 holds %0d, thread 1 holds %0d, room %0d)",
+                         episode, round, t, kind_name(op.kind), offered, held[0], held[1],
+                         op.kind == KIND_LOAD ? rob.room_lq[t] : rob.room_sq[t]));
+          return 1'b0;
         end
       end
+      return 1'b1;
+    endfunction
+
+    // The thread holding fewer entries of the contested queue must win.
+    function void pool_settle();
+      int after[THREADS];
+      for (int t = 0; t < THREADS; t++)
+        after[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+      if (!pool_none_waits()) return;
       if (contest) begin
         int winner;
         winner = -1;
@@ -518,20 +601,133 @@
         if (winner >= 0) begin
           contests++;
           wins[winner]++;
+          if (held_before[winner] < held_before[1 - winner]) fewer_wins++;
+          else more_wins++;
           win_order = {win_order, $sformatf("%0d", winner)};
           stats.bump("pool_corner_contest");
         end
       end
       round++;
       if (round < 9) pool_plan();
-      else begin
-        for (int t = 0; t < THREADS; t++) begin
-          truncate(t);
-          rob.release_operands(t);
-          rob.disp_max[t] = SLOTS;
-        end
-        stage = 6;
+      else pool_end();
+    endfunction
+
+    function void pool_end();
+      for (int t = 0; t < THREADS; t++) begin
+        truncate(t);
+        rob.release_operands(t);
+        rob.disp_max[t] = SLOTS;
       end
+      stage = 6;
+    endfunction
+
+    // =========================================================================
+    // Pool corner, equal holdings
+    // =========================================================================
+    // Both threads fill half of the contested queue together, one or two ops
+    // a cycle. In each round dispatch is held while both free their oldest
+    // entry, so the short pool then stands before both threads at once.
+    function void pool_equal_begin();
+      int half;
+      fill_rate     = episode - MIN_EPISODES < 2 ? 1 : 2;
+      contest_store = episode % 2 == 1;
+      half          = contest_store ? SQ_ENTRIES / 2 : LQ_ENTRIES / 2;
+      for (int t = 0; t < THREADS; t++) begin
+        rob.withhold[t] = 1'b1;
+        rob.disp_max[t] = fill_rate;
+        add_mix(t, contest_store ? 0 : half, contest_store ? half : 0);
+        fill_end[t] = rob.prog[t].size();
+        add_mix(t, contest_store ? 0 : EQUAL_ROUNDS + 4, contest_store ? EQUAL_ROUNDS + 4 : 0);
+        rob.disp_limit[t] = fill_end[t];
+      end
+      if (tie_order != "") tie_order = {tie_order, " "};
+      round      = 0;
+      tie_last   = -1;
+      episode_at = cycle;
+      stage      = 10;
+      stage_at   = cycle;
+    endfunction
+
+    function void pool_equal_check_fill();
+      int half;
+      half = contest_store ? SQ_ENTRIES / 2 : LQ_ENTRIES / 2;
+      for (int t = 0; t < THREADS; t++)
+        if ((contest_store ? rob.held_sq[t] : rob.held_lq[t]) != half) begin
+          stop($sformatf("episode %0d (%0d ops a cycle): threads hold %0d and %0d %s entries, expected %0d each",
+                         episode, fill_rate, contest_store ? rob.held_sq[0] : rob.held_lq[0],
+                         contest_store ? rob.held_sq[1] : rob.held_lq[1],
+                         contest_store ? "SQ" : "LQ", half));
+          return;
+        end
+      equal_fill_cycles[episode - MIN_EPISODES] = rob.last_take - episode_at;
+      stats.bump("pool_corner_equal_filled");
+      pool_equal_free();
+    endfunction
+
+    // The frees land zero to three cycles apart, in either order.
+    function void pool_equal_free();
+      released.delete();
+      for (int t = 0; t < THREADS; t++) begin
+        rob.disp_limit[t] = rob.disp_ptr[t];
+        if (rob.rob[t].size() != 0) release_inst(rob.rob[t][0], draw(0, 3));
+      end
+      stage    = 11;
+      stage_at = cycle;
+    endfunction
+
+    // A contest is a short pool that the rule gives to one thread only.
+    function void pool_equal_open();
+      int held[THREADS];
+      int free_beyond;
+      int least;
+      bit [2:0] want;
+      want  = contest_store ? KIND_STORE : KIND_LOAD;
+      least = contest_store ? SQ_MIN : LQ_MIN;
+      free_beyond = contest_store ? SQ_ENTRIES : LQ_ENTRIES;
+      for (int t = 0; t < THREADS; t++) begin
+        held[t]        = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+        held_before[t] = held[t];
+        free_beyond   -= held[t] > least ? held[t] : least;
+        open_ptr[t]    = rob.disp_ptr[t];
+      end
+      served_first = held[0] < held[1] ? 0 : held[1] < held[0] ? 1 : -1;
+      contest = free_beyond > 0 && free_beyond <= 2 && held[0] >= least && held[1] >= least &&
+                next_kind(0) == want && next_kind(1) == want;
+      for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 1 << 30;
+      open_at = cycle;
+      stage   = 12;
+    endfunction
+
+    function void pool_equal_close();
+      if (!pool_none_waits()) return;
+      if (contest) begin
+        longint first_at[THREADS];
+        int     winner;
+        for (int t = 0; t < THREADS; t++)
+          first_at[t] = rob.disp_ptr[t] > open_ptr[t] ? rob.prog[t][open_ptr[t]].last_inst.acc_cycle
+                                                      : NEVER;
+        winner = first_at[0] < first_at[1] ? 0 : first_at[1] < first_at[0] ? 1 : -1;
+        if (served_first >= 0) begin
+          uneven++;
+          if (winner != served_first) uneven_lost++;
+          stats.bump("pool_corner_uneven_contest");
+        end else begin
+          ties++;
+          if (winner < 0) begin
+            tie_both++;
+            tie_order = {tie_order, "b"};
+          end else begin
+            tie_wins[winner]++;
+            if (winner == tie_last) tie_repeats++;
+            tie_last  = winner;
+            tie_order = {tie_order, $sformatf("%0d", winner)};
+          end
+          stats.bump("pool_corner_tie_contest");
+        end
+      end
+      round++;
+      if (round < EQUAL_ROUNDS) pool_equal_free();
+      else pool_end();
     endfunction
 
     function bit [2:0] next_kind(int t);
@@ -845,20 +1041,49 @@
                    stats.get("pool_corner_filled"), fill_cycles[0], fill_cycles[1],
                    fill_cycles[2], fill_cycles[3], fill_cycles[4], fill_cycles[5],
                    fill_cycles[6], fill_cycles[7]);
-          $display("POOL   last pool entry contests %0d, won by thread 0 %0d times and thread 1 %0d times, in order %s",
-                   contests, wins[0], wins[1], win_order);
+          $display("POOL   last pool entry contests %0d, won by the thread holding fewer entries %0d times and by the other %0d times (target none), by thread 0 %0d and thread 1 %0d times, in order %s",
+                   contests, fewer_wins, more_wins, wins[0], wins[1], win_order);
+          $display("POOL   both threads at half of the LQ (32) and of the SQ (24) reached in %0d of 4 episodes, fill cycles %0d %0d (one op a cycle) %0d %0d (two)",
+                   stats.get("pool_corner_equal_filled"), equal_fill_cycles[0],
+                   equal_fill_cycles[1], equal_fill_cycles[2], equal_fill_cycles[3]);
+          $display("POOL   contests with equal holdings %0d, first entry to thread 0 %0d and thread 1 %0d times, to both in one cycle %0d times, to the previous winner again %0d times (target alternating), in order %s",
+                   ties, tie_wins[0], tie_wins[1], tie_both, tie_repeats, tie_order);
+          $display("POOL   contests with unequal holdings after them %0d, lost by the thread holding fewer entries %0d times (target none)",
+                   uneven, uneven_lost);
           $display("POOL   room checked against the free entries in %0d LQ and %0d SQ cycles with 1 to 3 pool entries free and both threads ready",
                    stats.get("room_lq_short_pool"), stats.get("room_sq_short_pool"));
+          $display("POOL   room checked against the split of a short pool in %0d LQ and %0d SQ cycles, of them %0d and %0d with equal holdings",
+                   stats.get("room_lq_split"), stats.get("room_sq_split"),
+                   stats.get("room_lq_split_tie"), stats.get("room_sq_split_tie"));
           if (stats.get("room_lq_short_pool") == 0 || stats.get("room_sq_short_pool") == 0)
             fail("no cycle with 1 to 3 free pool entries in the LQ and in the SQ");
+          if (stats.get("room_lq_split_tie") == 0 || stats.get("room_sq_split_tie") == 0)
+            fail("no cycle checked a short pool split between equal holdings in the LQ and in the SQ");
           if (stats.get("pool_corner_filled") != 8)
             fail($sformatf("%0d of 8 episodes reached the minimum and maximum",
                            stats.get("pool_corner_filled")));
+          if (stats.get("pool_corner_equal_filled") != 4)
+            fail($sformatf("%0d of 4 episodes reached equal holdings",
+                           stats.get("pool_corner_equal_filled")));
           if (contests < 8)
             fail($sformatf("only %0d contests for the last pool entry were decided", contests));
-          else if (wins[0] == 0 || wins[1] == 0)
-            fail($sformatf("the last pool entry went to thread %0d in all %0d contests",
-                           wins[0] == 0 ? 1 : 0, contests));
+          else if (more_wins != 0)
+            fail($sformatf("the thread holding more entries won %0d of %0d contests for the last pool entry",
+                           more_wins, contests));
+          if (ties < 12)
+            fail($sformatf("only %0d contests with equal holdings were decided", ties));
+          else if (tie_both != 0)
+            fail($sformatf("both threads took a pool entry in the first cycle of %0d of %0d contests with equal holdings",
+                           tie_both, ties));
+          else if (tie_repeats != 0)
+            fail($sformatf("the first entry went to the previous winner again in %0d of %0d contests with equal holdings, in order %s",
+                           tie_repeats, ties, tie_order));
+          else if (tie_wins[0] == 0 || tie_wins[1] == 0)
+            fail($sformatf("the first entry went to thread %0d in all %0d contests with equal holdings",
+                           tie_wins[0] == 0 ? 1 : 0, ties));
+          if (uneven_lost != 0)
+            fail($sformatf("the thread holding fewer entries lost %0d of %0d contests with unequal holdings",
+                           uneven_lost, uneven));
         end
         "fairness_store_miss": begin
           if (stats.get("fairness_share_full") != 64'(THREADS) || stats.get("l1_drain_miss") < 40)
