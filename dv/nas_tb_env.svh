@@ -1126,6 +1126,7 @@
         $display("SQCMP  pipe %0d comparisons %0d (counter %0d), most in one cycle %0d by ldp_sq_cmp_event, %0d by CNT_SQ_CMP%0d over %0d cycle pairs (target at most 1)",
                  p, ev_sq_cmp[p], r['h30+8*p], ev_sq_cmp[p] != 0 ? 1 : 0, regs.poll_max[p], p,
                  regs.poll_samples[p]);
+      rob.print_room();
       rf.final_memory();
       requirements();
     endfunction

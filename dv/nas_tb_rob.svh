@@ -106,13 +106,19 @@
     int                room_lq[THREADS];
     int                room_sq[THREADS];
 
-    // exact pool split, per queue (0 LQ, 1 SQ)
-    localparam longint ROOM_LAG    = 1;
-    localparam longint LEAVE_DELAY = 8;
-    longint            room_moved[2];
-    longint            both_ready_at;
-    nas_inst           leaving[$];
-    longint            leave_until;
+    // room rule per queue (0 LQ, 1 SQ)
+    localparam int     QUEUES         = 2;
+    localparam longint LEAVE_DELAY    = 8;
+    localparam longint CONTEND_CYCLES = 128;
+    localparam int     CONTEND_NO     = 0;
+    localparam int     CONTEND_YES    = 1;
+    localparam int     CONTEND_MAYBE  = 2;
+    int                room_turn[QUEUES];
+    longint            counted_take[QUEUES][THREADS];
+    longint            maybe_take[QUEUES][THREADS];
+    int                unsure_held[QUEUES][THREADS];
+    longint            leave_due[int];
+    int                expect_room[QUEUES][THREADS];
 
     // operand deliveries
     nas_inst           ld_wait[$];
@@ -173,6 +179,8 @@
     endfunction
 
     function void reset();
+      bit took;
+      took = last_take > 0;
       for (int t = 0; t < THREADS; t++) begin
         for (int i = 0; i < rob[t].size(); i++) rob[t][i].flushed = 1'b1;
         rob[t].delete();
@@ -201,11 +209,17 @@
       holders.delete();
       last_take          = -1;
       last_return        = -1;
-      room_moved[0]      = cycle;
-      room_moved[1]      = cycle;
-      both_ready_at      = NEVER;
-      leaving.delete();
-      leave_until        = -1;
+      leave_due.delete();
+      // the turn is not given after reset, and takes before it may count
+      for (int q = 0; q < QUEUES; q++) begin
+        room_turn[q] = -1;
+        for (int t = 0; t < THREADS; t++) begin
+          counted_take[q][t] = -CONTEND_CYCLES - 1;
+          maybe_take[q][t]   = took ? cycle : -CONTEND_CYCLES - 1;
+          unsure_held[q][t]  = 0;
+          expect_room[q][t]  = -1;
+        end
+      end
       for (int i = 0; i < LQ_ENTRIES; i++) begin
         lq_owner[i] = null;
         lq_hist[i].delete();
@@ -455,20 +469,92 @@
     // =========================================================================
     // Room
     // =========================================================================
-    // An entry counts against room from the cycle after its acceptance
-    // through the cycle of the load's commit, of the store's drain ack, or
-    // the cycle after its flush.
-    function bit holds_for_room(nas_inst x, longint c);
-      if (x.flushed) return c < x.flush_cycle + 2;
-      if (takes_lq(x) && x.committed) return c <= x.commit_cycle;
-      if (x.is_store() && x.acked) return c <= x.ack_cycle;
-      // an SC or AMO is counted free from its commit, which is no later than
-      // the block frees it
-      if (takes_sq(x) && !x.is_store() && x.committed) return c <= x.commit_cycle;
-      return 1'b1;
+    // An entry is held from the cycle after its acceptance up to and including
+    // the cycle after the load's commit, the store's drain ack or the flush
+    // that removes it. Returns 1 held, 0 free, 2 not decided.
+    function int hold_state(nas_inst x, longint c);
+      if (x.flushed) return c <= x.flush_cycle + 1 ? 1 : 0;
+      if (takes_lq(x)) return x.committed && c > x.commit_cycle + 1 ? 0 : 1;
+      if (x.is_store()) return x.acked && c > x.ack_cycle + 1 ? 0 : 1;
+      if (!x.committed || c <= x.commit_cycle + 1) return 1;
+      if (leave_due.exists(x.serial) && c > leave_due[x.serial]) return 0;
+      return 2;
     endfunction
 
-    // Room of a thread whose ready is low offers nothing and is not checked.
+    function bit holds_for_room(nas_inst x, longint c);
+      return hold_state(x, c) == 1;
+    endfunction
+
+    function int queue_of(nas_inst x);
+      if (takes_lq(x)) return 0;
+      if (takes_sq(x)) return 1;
+      return -1;
+    endfunction
+
+    function int queue_entries(int q);
+      return q == 0 ? LQ_ENTRIES : SQ_ENTRIES;
+    endfunction
+
+    function int queue_least(int q);
+      return q == 0 ? LQ_MIN : SQ_MIN;
+    endfunction
+
+    function string queue_name(int q);
+      return q == 0 ? "lq" : "sq";
+    endfunction
+
+    function int unused_min(int q, int held);
+      return held < queue_least(q) ? queue_least(q) - held : 0;
+    endfunction
+
+    // Free pool entries beyond both threads' unused minimums
+    function int pool_free(int q, input int held[THREADS]);
+      int n;
+      n = queue_entries(q);
+      for (int t = 0; t < THREADS; t++) n -= held[t] > queue_least(q) ? held[t] : queue_least(q);
+      return n > 0 ? n : 0;
+    endfunction
+
+    // Room of both threads by the rule. cap is the contending thread that is
+    // given the pool, or -1 for the split, turn the thread that gets the odd
+    // entry of a short pool, and out a thread that takes no part in the
+    // split. A share that a thread cannot use goes to the other thread.
+    function void rule_room(int q, input int held[THREADS], input int cap, input int turn,
+                            input bit out[THREADS], output int want[THREADS]);
+      int free_pool;
+      int need[THREADS];
+      int give[THREADS];
+      int left;
+      free_pool = pool_free(q, held);
+      for (int t = 0; t < THREADS; t++) begin
+        need[t] = out[t] ? 0 : 2 - unused_min(q, held[t]);
+        if (need[t] < 0) need[t] = 0;
+        if (cap >= 0) give[t] = t == cap ? free_pool : 0;
+        else give[t] = free_pool / 2 + (free_pool % 2 == 1 && turn == t ? 1 : 0);
+        if (give[t] > need[t]) give[t] = need[t];
+      end
+      left = cap >= 0 ? 0 : free_pool - give[0] - give[1];
+      for (int t = 0; t < THREADS; t++) begin
+        if (left > 0 && give[t] < need[t]) begin
+          int more;
+          more = need[t] - give[t] < left ? need[t] - give[t] : left;
+          give[t] += more;
+          left    -= more;
+        end
+        want[t] = unused_min(q, held[t]) + give[t];
+        if (want[t] > 2) want[t] = 2;
+      end
+    endfunction
+
+    // A thread contends when a take of the queue in one of the 128 cycles
+    // before left it holding its minimum less one or more.
+    function int contends(int q, int t);
+      if (counted_take[q][t] >= cycle - CONTEND_CYCLES) return CONTEND_YES;
+      if (maybe_take[q][t] >= cycle - CONTEND_CYCLES) return CONTEND_MAYBE;
+      return CONTEND_NO;
+    endfunction
+
+    // Room of a thread whose ready is low offers nothing and is not counted.
     function void check_room_queue(string name, bit [3:0] field, int entries, int least,
                                    input int held[THREADS], output int room[THREADS]);
       int unused[THREADS];
@@ -501,109 +587,243 @@
     endfunction
 
     function void check_room();
-      for (int t = 0; t < THREADS; t++) begin
-        held_lq[t] = 0;
-        held_sq[t] = 0;
-      end
-      for (int i = holders.size() - 1; i >= 0; i--) begin
+      int held[QUEUES][THREADS];
+      int returned[QUEUES][THREADS];
+      int flushed[QUEUES][THREADS];
+
+      // holdings
+      for (int q = 0; q < QUEUES; q++)
+        for (int t = 0; t < THREADS; t++) begin
+          held[q][t]        = 0;
+          returned[q][t]    = 0;
+          flushed[q][t]     = 0;
+          unsure_held[q][t] = 0;
+        end
+      for (int i = holders.size() - 1; i >= 0; i--)
+        if (hold_state(holders[i], cycle) == 0) begin
+          if (cycle > last_return) last_return = cycle;
+          returned[queue_of(holders[i])][holders[i].op.thread]++;
+          if (holders[i].flushed) flushed[queue_of(holders[i])][holders[i].op.thread]++;
+          void'(leave_due.delete(holders[i].serial));
+          holders.delete(i);
+        end
+      foreach (holders[i]) begin
         nas_inst x;
         int      q;
         x = holders[i];
-        q = takes_lq(x) ? 0 : 1;
-        if (!holds_for_room(x, cycle)) begin
-          if (cycle > last_return) last_return = cycle;
-          if (cycle > room_moved[q]) room_moved[q] = cycle;
-          if (!x.flushed && takes_sq(x) && !x.is_store()) leaving.push_back(x);
-          holders.delete(i);
-          continue;
-        end
-        if (x.acc_cycle == cycle - 1 && cycle > room_moved[q]) room_moved[q] = cycle;
-        if (q == 0) held_lq[x.op.thread]++;
-        else held_sq[x.op.thread]++;
+        q = queue_of(x);
+        case (hold_state(x, cycle))
+          1: held[q][x.op.thread]++;
+          2: unsure_held[q][x.op.thread]++;
+          default: ;
+        endcase
+        if (q == 1 && !x.is_store() && x.committed && !leave_due.exists(x.serial))
+          note_leaving(x);
       end
-      check_leaving();
-      if (vif.disp_ready !== 2'b11) both_ready_at = NEVER;
-      else if (both_ready_at == NEVER) both_ready_at = cycle;
+      for (int t = 0; t < THREADS; t++) begin
+        held_lq[t] = held[0][t];
+        held_sq[t] = held[1][t];
+      end
+
+      // takes of the previous cycle, judged by the holdings they left
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_inst x;
+        int      q;
+        int      t;
+        x = acc_prev[s];
+        if (x == null || queue_of(x) < 0) continue;
+        q = queue_of(x);
+        t = x.op.thread;
+        if (held[q][t] >= queue_least(q) - 1) counted_take[q][t] = x.acc_cycle;
+        else if (held[q][t] + unsure_held[q][t] >= queue_least(q) - 1)
+          maybe_take[q][t] = x.acc_cycle;
+      end
+
       check_room_queue("lq", vif.disp_lq_room, LQ_ENTRIES, LQ_MIN, held_lq, room_lq);
       check_room_queue("sq", vif.disp_sq_room, SQ_ENTRIES, SQ_MIN, held_sq, room_sq);
-      check_room_split("lq", 0, LQ_ENTRIES, LQ_MIN, held_lq, room_lq);
-      check_room_split("sq", 1, SQ_ENTRIES, SQ_MIN, held_sq, room_sq);
+      if ($isunknown(vif.disp_lq_room) || $isunknown(vif.disp_sq_room)) return;
+      check_room_rule(0, held[0], returned[0], flushed[0], room_lq);
+      check_room_rule(1, held[1], returned[1], flushed[1], room_sq);
     endfunction
 
-    // A committed SC or AMO leaves the SQ behind the older stores of its
-    // thread, at a time the ports do not show. The split check of the SQ
-    // waits until those stores have drained and LEAVE_DELAY cycles more.
-    function void check_leaving();
-      for (int i = leaving.size() - 1; i >= 0; i--) begin
-        bit older;
-        older = 1'b0;
-        foreach (holders[k])
-          if (holders[k].op.thread == leaving[i].op.thread && holders[k].is_store() &&
-              holders[k].op.index < leaving[i].op.index)
-            older = 1'b1;
-        if (older) continue;
-        if (cycle + LEAVE_DELAY > leave_until) leave_until = cycle + LEAVE_DELAY;
-        leaving.delete(i);
+    // A committed SC or AMO leaves the SQ through the drain path, behind the
+    // older stores of its thread, at a time the ports do not show. It counts
+    // as not decided until those stores have gone and LEAVE_DELAY cycles more.
+    function void note_leaving(nas_inst x);
+      longint from;
+      foreach (holders[k])
+        if (holders[k].op.thread == x.op.thread && holders[k].is_store() &&
+            holders[k].op.index < x.op.index)
+          return;
+      from = cycle > x.commit_cycle + 1 ? cycle : x.commit_cycle + 1;
+      leave_due[x.serial] = from + LEAVE_DELAY;
+    endfunction
+
+    // Cap of a queue by the holdings: the contending thread, -1 for none, or
+    // -2 when its contention is not decided
+    function int cap_of(int q, input int held[THREADS]);
+      int half;
+      half = queue_entries(q) / 2;
+      for (int s = 0; s < THREADS; s++) begin
+        if (held[s] >= half || held[1-s] < half) continue;
+        case (contends(q, s))
+          CONTEND_YES:   return s;
+          CONTEND_MAYBE: return -2;
+          default:       return -1;
+        endcase
       end
+      return -1;
     endfunction
 
-    // Room of thread t when thread first is served first: the unused
-    // minimum, then the free pool beyond both unused minimums, up to two.
-    function int split_room(int entries, int least, input int held[THREADS], int first, int t);
-      int unused[THREADS];
-      int need[THREADS];
-      int free_beyond;
-      int given;
-      free_beyond = entries;
-      for (int u = 0; u < THREADS; u++) begin
-        free_beyond -= held[u] > least ? held[u] : least;
-        unused[u] = held[u] < least ? least - held[u] : 0;
-        need[u]   = unused[u] < 2 ? 2 - unused[u] : 0;
+    // Exact room of each ready thread in every cycle that the rule decides.
+    // The readings of what the specification leaves open are all accepted:
+    // the turn where it is not known, a thread whose ready is low taking
+    // part in the split or not, and room worked out with the entries
+    // returned in this cycle still held. The turn moves in every cycle in
+    // which it decides who gets the odd entry. It is learnt again from the
+    // ports when the readings that fit disagree on it, and after a capped
+    // cycle with an odd pool, which the rule does not count as a split.
+    function void check_room_rule(int q, input int held[THREADS], input int returned[THREADS],
+                                  input int flushed[THREADS], input int room[THREADS]);
+      string name;
+      int    views;
+      int    view_held[3][THREADS];
+      int    view_cap[3];
+      int    free_pool;
+      bit    checked[THREADS];
+      bit    out[2][THREADS];
+      int    readings;
+      int    next_turn;
+      bit    any_match;
+      bit    exact_match;
+      bit    turn_set;
+      bit    decides;
+      bit    odd_split;
+      int    first_want[THREADS];
+      int    held_most[THREADS];
+
+      name = queue_name(q);
+      for (int t = 0; t < THREADS; t++) begin
+        expect_room[q][t] = -1;
+        held_most[t]      = held[t] + unsure_held[q][t];
+        checked[t]        = vif.disp_ready[t] === 1'b1;
       end
-      if (free_beyond < 0) free_beyond = 0;
-      given = need[first] < free_beyond ? need[first] : free_beyond;
-      if (t != first) given = need[t] < free_beyond - given ? need[t] : free_beyond - given;
-      return unused[t] + given > 2 ? 2 : unused[t] + given;
-    endfunction
 
-    // A short pool goes first to the thread holding fewer entries and what
-    // is left to the other. Room may lag a take or a return for ROOM_LAG
-    // cycles, and room read while a thread is not ready is not specified, so
-    // only cycles past both are checked. Equal holdings take either order.
-    function void check_room_split(string name, int q, int entries, int least,
-                                   input int held[THREADS], input int room[THREADS]);
-      int want[THREADS][THREADS];
-      int free_beyond;
-      int fewer;
-      bit ok;
-      if (vif.disp_ready !== 2'b11 || cycle - both_ready_at < ROOM_LAG ||
-          cycle - room_moved[q] < ROOM_LAG || $isunknown(vif.disp_lq_room) ||
-          $isunknown(vif.disp_sq_room))
+      // holdings not decided
+      if (unsure_held[q][0] + unsure_held[q][1] != 0) begin
+        stats.bump({"room_", name, "_undecided"});
+        if (pool_free(q, held_most) < 4) room_turn[q] = -1;
         return;
-      if (q == 1 && (leaving.size() != 0 || cycle < leave_until)) return;
-      free_beyond = entries;
-      for (int t = 0; t < THREADS; t++) free_beyond -= held[t] > least ? held[t] : least;
-      if (free_beyond < 0) return;
-      for (int f = 0; f < THREADS; f++)
-        for (int t = 0; t < THREADS; t++) want[f][t] = split_room(entries, least, held, f, t);
-      fewer = held[0] < held[1] ? 0 : held[1] < held[0] ? 1 : -1;
-      if (fewer >= 0) ok = room[0] == want[fewer][0] && room[1] == want[fewer][1];
-      else ok = (room[0] == want[0][0] && room[1] == want[0][1]) ||
-                (room[0] == want[1][0] && room[1] == want[1][1]);
-      if (want[0][0] + want[0][1] == 4) stats.bump({"room_", name, "_split_none"});
-      else begin
-        stats.bump({"room_", name, "_split"});
-        if (fewer < 0 && want[0][0] != want[1][0]) stats.bump({"room_", name, "_split_tie"});
       end
-      if (ok) return;
-      if (fewer >= 0)
-        fail($sformatf("%s room %0d and %0d with thread 0 holding %0d, thread 1 holding %0d and %0d pool entries free, expected %0d and %0d with thread %0d served first as it holds fewer",
-                       name, room[0], room[1], held[0], held[1], free_beyond,
-                       want[fewer][0], want[fewer][1], fewer));
-      else
-        fail($sformatf("%s room %0d and %0d with both threads holding %0d and %0d pool entries free, expected %0d and %0d or %0d and %0d",
-                       name, room[0], room[1], held[0], free_beyond, want[0][0], want[0][1],
-                       want[1][0], want[1][1]));
+
+      // views of the holdings: exact, with the entries returned by a flush
+      // in this cycle still held, and with all of this cycle's returns held
+      views = returned[0] + returned[1] != 0 ? 3 : 1;
+      for (int v = 0; v < views; v++) begin
+        for (int t = 0; t < THREADS; t++)
+          view_held[v][t] = held[t] + (v == 1 ? flushed[t] : v == 2 ? returned[t] : 0);
+        view_cap[v] = cap_of(q, view_held[v]);
+        if (view_cap[v] == -2) begin
+          stats.bump({"room_", name, "_undecided"});
+          if (pool_free(q, view_held[v]) < 4) room_turn[q] = -1;
+          return;
+        end
+      end
+
+      // readings of a thread whose ready is low
+      readings = vif.disp_ready === 2'b11 ? 1 : 2;
+      for (int t = 0; t < THREADS; t++) begin
+        out[0][t] = 1'b0;
+        out[1][t] = vif.disp_ready[t] !== 1'b1;
+      end
+      if (view_cap[0] >= 0 && drv_flush && drv_flush_thread == view_cap[0])
+        checked[view_cap[0]] = 1'b0;
+
+      any_match   = 1'b0;
+      exact_match = 1'b0;
+      turn_set    = 1'b0;
+      next_turn   = -1;
+      odd_split   = 1'b0;
+      decides     = 1'b0;
+      for (int t = 0; t < THREADS; t++) expect_room[q][t] = 2;
+      for (int v = 0; v < views; v++)
+        for (int r = 0; r < readings; r++) begin
+          int  want[THREADS][THREADS];
+          int  split[THREADS][THREADS];
+          bit  by_turn;
+          for (int turn = 0; turn < THREADS; turn++) begin
+            rule_room(q, view_held[v], view_cap[v], turn, out[r], want[turn]);
+            rule_room(q, view_held[v], -1, turn, out[r], split[turn]);
+          end
+          by_turn = view_cap[v] < 0 && (want[0][0] != want[1][0] || want[0][1] != want[1][1]);
+          if (v == 0 && r == 0) begin
+            first_want = want[room_turn[q] < 0 ? 0 : room_turn[q]];
+            odd_split  = by_turn;
+          end
+          for (int turn = 0; turn < THREADS; turn++) begin
+            bit match;
+            int after;
+            if (room_turn[q] >= 0 && turn != room_turn[q]) continue;
+            match = 1'b1;
+            for (int t = 0; t < THREADS; t++) begin
+              if (checked[t] && room[t] != want[turn][t]) match = 1'b0;
+              if (want[turn][t] < expect_room[q][t]) expect_room[q][t] = want[turn][t];
+            end
+            // a cap decides where a split that fits the turn would differ
+            if (view_cap[v] >= 0)
+              for (int t = 0; t < THREADS; t++)
+                if (checked[t] && split[turn][t] != want[turn][t]) decides = 1'b1;
+            if (!match) continue;
+            if (view_cap[v] >= 0)
+              after = pool_free(q, view_held[v]) % 2 == 1 && pool_free(q, view_held[v]) < 4 ?
+                      -1 : room_turn[q];
+            else after = by_turn ? 1 - turn : room_turn[q];
+            if (!turn_set) next_turn = after;
+            else if (next_turn != after) next_turn = -1;
+            turn_set  = 1'b1;
+            any_match = 1'b1;
+            if (v == 0) exact_match = 1'b1;
+          end
+        end
+
+      // counts
+      if (checked[0] || checked[1]) begin
+        stats.bump({"room_", name, "_checked"});
+        if (view_cap[0] >= 0) stats.bump({"room_", name, "_cap"});
+        else if (odd_split) stats.bump({"room_", name, "_split_odd"});
+        if (decides) stats.bump({"room_", name, "_cap_decides"});
+        if (any_match && !exact_match) stats.bump({"room_", name, "_late_return"});
+      end
+
+      if (!any_match) begin
+        string why;
+        stats.bump({"room_", name, decides ? "_wrong_capped" : "_wrong"});
+        free_pool = pool_free(q, held);
+        if (view_cap[0] >= 0)
+          why = $sformatf("thread %0d contends, so thread %0d is offered no pool entry",
+                          view_cap[0], 1 - view_cap[0]);
+        else if (odd_split && room_turn[q] >= 0)
+          why = $sformatf("the odd entry goes to thread %0d", room_turn[q]);
+        else if (odd_split) why = "the odd entry goes to either thread";
+        else why = "the rule splits the pool";
+        fail($sformatf("%s room %0d and %0d (ready %b) with thread 0 holding %0d, thread 1 holding %0d and %0d pool entries free: expected %0d and %0d, as %s",
+                       name, room[0], room[1], vif.disp_ready, held[0], held[1], free_pool,
+                       first_want[0], first_want[1], why));
+        room_turn[q] = -1;
+        return;
+      end
+      if (room_turn[q] < 0 && next_turn >= 0) stats.bump({"room_", name, "_turn_learnt"});
+      room_turn[q] = next_turn;
+    endfunction
+
+    // One line of figures for every run
+    function void print_room();
+      $display("ROOM   rule checked in %0d LQ and %0d SQ cycles, odd splits %0d and %0d, cap applied %0d and %0d, cap deciding %0d and %0d, not decided %0d and %0d",
+               stats.get("room_lq_checked"), stats.get("room_sq_checked"),
+               stats.get("room_lq_split_odd"), stats.get("room_sq_split_odd"),
+               stats.get("room_lq_cap"), stats.get("room_sq_cap"),
+               stats.get("room_lq_cap_decides"), stats.get("room_sq_cap_decides"),
+               stats.get("room_lq_undecided"), stats.get("room_sq_undecided"));
     endfunction
 
     function void sample_dispatch();
@@ -698,9 +918,6 @@
         end
         if (drv_flush && drv_flush_thread == t) begin
           stats.bump("disp_dropped_by_flush");
-          // the block may hold a dropped op's entry as it holds a flushed one
-          if (op.kind inside {KIND_LOAD, KIND_LR}) room_moved[0] = cycle + 2;
-          else if (op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) room_moved[1] = cycle + 2;
           continue;
         end
         if (drv_flush && drv_flush_thread != t) stats.bump("disp_other_thread_in_flush");
