@@ -25,8 +25,20 @@
     // pool corner
     localparam int     MIN_EPISODES   = 8;
     localparam int     EQUAL_EPISODES = 4;
+    localparam int     ROUNDS         = 9;
     localparam int     EQUAL_ROUNDS   = 6;
     localparam longint EQUAL_QUIET    = 12;
+    localparam longint LAPSE_MARGIN   = 8;
+    localparam longint PASS_SLACK     = 48;
+    localparam int     EXTRA_LOW      = 24;
+    localparam int     EXTRA_HIGH     = 16;
+
+    // round kinds
+    localparam int     ROUND_CONTEST    = 0;
+    localparam int     ROUND_LAPSED     = 1;
+    localparam int     ROUND_FLUSH_HIGH = 2;
+    localparam int     ROUND_FLUSH_LOW  = 3;
+    localparam int     ROUND_COMMIT_MIN = 4;
 
     int                fill_rate;
     int                low_thread;
@@ -37,30 +49,30 @@
     int                round_kind;
     longint            round_due;
     nas_inst           released[$];
+    nas_inst           contest_op;
     int                held_before[THREADS];
     bit                contest;
-    int                wins[THREADS];
-    int                contests;
-    string             win_order;
+    longint            take_before;
     longint            episode_at;
     longint            fill_cycles[MIN_EPISODES];
-    int                low_last;
-    int                fewer_wins;
-    int                more_wins;
+    longint            pass_at[2];
+    longint            pass_wait[MIN_EPISODES][2];
+    int                pass_late;
+    int                held_contests;
+    int                held_lost;
+    string             held_order;
+    int                lapsed_contests;
+    int                lapsed_min_wins;
+    int                lapsed_full_wins;
+    string             lapsed_order;
 
     // pool corner, equal holdings
     int                open_ptr[THREADS];
     longint            open_at;
-    int                served_first;
     longint            equal_fill_cycles[EQUAL_EPISODES];
-    int                tie_last;
-    int                ties;
-    int                tie_wins[THREADS];
-    int                tie_both;
-    int                tie_repeats;
-    string             tie_order;
-    int                uneven;
-    int                uneven_lost;
+    int                pairs;
+    int                pairs_both;
+    string             pair_order;
 
     // fairness
     localparam longint    ALIAS_WARM      = 1500;
@@ -206,8 +218,6 @@
       stage     = 0;
       stage_at  = cycle;
       episode   = 0;
-      contests  = 0;
-      win_order = "";
       alias_line   = 0;
       store_missed = 0;
       store_acked  = 0;
@@ -216,7 +226,6 @@
         word_next[t] = 0;
         pc_next[t]   = 0;
         miss_next[t] = 0;
-        wins[t]      = 0;
         measured[t]  = 1'b0;
       end
     endfunction
@@ -409,12 +418,13 @@
     // =========================================================================
     // Pool corner
     // =========================================================================
-    // Eight episodes: each thread in turn holds its minimum while the other
-    // takes the whole pool, one or two ops a cycle per thread, and the last
-    // pool entries are then fought over in the LQ or the SQ. Four more
-    // episodes follow in which both threads hold half of the contested queue.
+    // Eight episodes: each thread in turn fills its minimum while the other
+    // fills its whole share, one or two ops a cycle per thread, and the last
+    // pool entry is then fought over in the LQ or the SQ, with the thread at
+    // its minimum contending or idle for longer than the contention lasts.
+    // Four more episodes follow in which both threads hold half of the
+    // contested queue.
     function void pool_begin();
-      int base_low;
       if (episode == 0) pool_clear();
       if (episode >= MIN_EPISODES) begin
         pool_equal_begin();
@@ -429,57 +439,56 @@
         rob.disp_max[t] = fill_rate;
       end
       add_mix(high_thread, LQ_THREAD_MAX, SQ_THREAD_MAX);
-      fill_end[high_thread] = rob.prog[high_thread].size();
-      base_low = rob.prog[low_thread].size();
-      add_mix(low_thread, LQ_MIN - 2, SQ_MIN - 2);
-      low_last = rob.prog[low_thread].size();
-      add_mix(low_thread, 2, 2);
-      fill_end[low_thread] = rob.prog[low_thread].size();
-      for (int t = 0; t < THREADS; t++)
-        add_mix(t, contest_store ? 0 : 16, contest_store ? 16 : 0);
-      rob.disp_limit[high_thread] = fill_end[high_thread];
-      rob.disp_limit[low_thread]  = base_low;
+      add_mix(low_thread, LQ_MIN, SQ_MIN);
+      for (int t = 0; t < THREADS; t++) begin
+        int extra;
+        fill_end[t]       = rob.prog[t].size();
+        rob.disp_limit[t] = fill_end[t];
+        extra             = t == low_thread ? EXTRA_LOW : EXTRA_HIGH;
+        add_mix(t, contest_store ? 0 : extra, contest_store ? extra : 0);
+      end
+      for (int q = 0; q < 2; q++) pass_at[q] = -1;
       round      = 0;
       episode_at = cycle;
       next_stage();
     endfunction
 
     function void pool_clear();
-      contests    = 0;
-      win_order   = "";
-      fewer_wins  = 0;
-      more_wins   = 0;
-      ties        = 0;
-      tie_both    = 0;
-      tie_repeats = 0;
-      tie_order   = "";
-      uneven      = 0;
-      uneven_lost = 0;
-      for (int t = 0; t < THREADS; t++) begin
-        wins[t]     = 0;
-        tie_wins[t] = 0;
-      end
+      held_contests   = 0;
+      held_lost       = 0;
+      held_order      = "";
+      lapsed_contests = 0;
+      lapsed_order    = "";
+      pass_late       = 0;
+      pairs           = 0;
+      pairs_both      = 0;
+      pair_order      = "";
+      lapsed_min_wins  = 0;
+      lapsed_full_wins = 0;
+    endfunction
+
+    function int half_of(int q);
+      return q == 0 ? LQ_ENTRIES / 2 : SQ_ENTRIES / 2;
+    endfunction
+
+    function int held_in(int q, int t);
+      return q == 0 ? rob.held_lq[t] : rob.held_sq[t];
     endfunction
 
     function void pool_sample();
       case (stage)
         0: if (quiet()) pool_begin();
-        // The thread at its minimum starts so that both end together, and
-        // keeps two entries of its minimum in each queue until the other is
-        // full. A thread holding fewer entries is offered the pool first,
-        // also while it has no op for that queue.
+        // Both threads start together. The thread at its minimum takes its
+        // last entries near its minimum, and the other may then take no pool
+        // entry beyond half of a queue until that contention has lapsed.
         1: begin
-          if (rob.disp_ptr[high_thread] >= fill_end[high_thread] - LQ_MIN - SQ_MIN) begin
-            rob.disp_limit[low_thread] = low_last;
-            next_stage();
-          end else if (cycle - stage_at > 600)
-            stop($sformatf("thread %0d dispatched %0d of %0d ops in 600 cycles with the queues nearly empty",
-                           high_thread, rob.disp_ptr[high_thread], fill_end[high_thread]));
-        end
-        2: begin
-          if (rob.disp_ptr[high_thread] == fill_end[high_thread])
-            rob.disp_limit[low_thread] = fill_end[low_thread];
-          if (cycle - rob.last_take > 30) pool_check_fill();
+          pool_watch_pass();
+          if (rob.disp_ptr[0] == fill_end[0] && rob.disp_ptr[1] == fill_end[1] &&
+              cycle - rob.last_take > 30)
+            pool_check_fill();
+          else if (cycle - stage_at > 800)
+            stop($sformatf("episode %0d: threads dispatched %0d and %0d of %0d and %0d ops in 800 cycles",
+                           episode, rob.disp_ptr[0], rob.disp_ptr[1], fill_end[0], fill_end[1]));
         end
         3: if (cycle - stage_at >= 20) begin
           if (rob.last_take >= stage_at)
@@ -517,16 +526,32 @@
       endcase
     endfunction
 
+    // First take of the full thread while it holds half of a queue or more
+    function void pool_watch_pass();
+      for (int s = 0; s < SLOTS; s++) begin
+        nas_inst x;
+        int      q;
+        x = rob.acc_prev[s];
+        if (x == null || x.op.thread != high_thread || rob.queue_of(x) < 0) continue;
+        q = rob.queue_of(x);
+        if (pass_at[q] < 0 && held_in(q, high_thread) >= half_of(q)) pass_at[q] = cycle;
+      end
+    endfunction
+
+    // The full thread passes half of each queue only once the contention
+    // of the thread at its minimum has lapsed, and soon after the later one.
     function void pool_check_fill();
-      int want_lq[THREADS];
-      int want_sq[THREADS];
+      int     want_lq[THREADS];
+      int     want_sq[THREADS];
+      longint lapse[2];
+      longint last_lapse;
+      longint last_pass;
       want_lq[low_thread]  = LQ_MIN;
       want_sq[low_thread]  = SQ_MIN;
       want_lq[high_thread] = LQ_THREAD_MAX;
       want_sq[high_thread] = SQ_THREAD_MAX;
       for (int t = 0; t < THREADS; t++)
-        if (rob.held_lq[t] != want_lq[t] || rob.held_sq[t] != want_sq[t] ||
-            rob.disp_ptr[t] != fill_end[t]) begin
+        if (rob.held_lq[t] != want_lq[t] || rob.held_sq[t] != want_sq[t]) begin
           stop($sformatf("episode %0d (%0d ops a cycle): thread %0d holds %0d LQ and %0d SQ entries, thread %0d holds %0d and %0d; expected %0d and %0d (minimum) with %0d and %0d (maximum)",
                          episode, fill_rate, low_thread, rob.held_lq[low_thread],
                          rob.held_sq[low_thread], high_thread, rob.held_lq[high_thread],
@@ -534,35 +559,69 @@
                          SQ_THREAD_MAX));
           return;
         end
+      last_lapse = 0;
+      last_pass  = 0;
+      for (int q = 0; q < 2; q++) begin
+        lapse[q] = rob.counted_take[q][low_thread] + nas_rob::CONTEND_CYCLES;
+        pass_wait[episode][q] = pass_at[q] - rob.counted_take[q][low_thread];
+        if (lapse[q] > last_lapse) last_lapse = lapse[q];
+        if (pass_at[q] > last_pass) last_pass = pass_at[q];
+        if (pass_at[q] <= lapse[q])
+          fail($sformatf("episode %0d: thread %0d took a %s entry beyond half in cycle %0d, %0d cycles after thread %0d's last take near its minimum in cycle %0d",
+                         episode, high_thread, q == 0 ? "LQ" : "SQ", pass_at[q],
+                         pass_wait[episode][q], low_thread, rob.counted_take[q][low_thread]));
+      end
+      if (last_pass > last_lapse + PASS_SLACK) pass_late++;
       fill_cycles[episode] = rob.last_take - episode_at;
       stats.bump("pool_corner_filled");
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 1 << 30;
-      next_stage();
+      stage    = 3;
+      stage_at = cycle;
     endfunction
 
-    // Rounds: 0 frees one pool entry of the contested queue by commits of the
-    // thread that holds the pool, 1 flushes one to three of a thread's
-    // youngest ops, 2 commits the oldest op of the thread at its minimum as
-    // well as round 0 does.
+    // Rounds: a contest frees one pool entry of the contested queue by
+    // commits of the full thread, after the contention of the thread at its
+    // minimum has lapsed or while it may still last. The other rounds flush
+    // one to three of the youngest ops of a thread, or commit the oldest op
+    // of the thread at its minimum with the contest's commits.
+    function int round_plan(int r);
+      case (r)
+        0, 5:    return ROUND_LAPSED;
+        2:       return ROUND_FLUSH_HIGH;
+        4:       return ROUND_COMMIT_MIN;
+        7:       return ROUND_FLUSH_LOW;
+        default: return ROUND_CONTEST;
+      endcase
+    endfunction
+
     function void pool_plan();
-      round_kind = round % 3;
+      int q;
+      q          = contest_store ? 1 : 0;
+      round_kind = round_plan(round);
       round_due  = cycle + 1 + longint'(draw(0, 3));
+      if (round_kind == ROUND_LAPSED &&
+          round_due <= rob.counted_take[q][low_thread] + nas_rob::CONTEND_CYCLES + LAPSE_MARGIN)
+        round_due = rob.counted_take[q][low_thread] + nas_rob::CONTEND_CYCLES + LAPSE_MARGIN +
+                    longint'(draw(0, 3));
       released.delete();
       stage = 4;
     endfunction
 
     function void pool_act();
       bit [2:0] want;
-      want = contest_store ? KIND_STORE : KIND_LOAD;
-      for (int t = 0; t < THREADS; t++)
-        held_before[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
-      contest = 1'b0;
+      int       q;
+      want       = contest_store ? KIND_STORE : KIND_LOAD;
+      q          = contest_store ? 1 : 0;
+      contest_op = null;
+      for (int t = 0; t < THREADS; t++) held_before[t] = held_in(q, t);
+      contest     = 1'b0;
+      take_before = rob.counted_take[q][low_thread];
       case (round_kind)
-        1: begin
+        ROUND_FLUSH_HIGH, ROUND_FLUSH_LOW: begin
           int t;
           int k;
-          t = (round / 3) % 2 == 0 ? high_thread : low_thread;
-          k = 1 + (round / 2) % 3;
+          t = round_kind == ROUND_FLUSH_HIGH ? high_thread : low_thread;
+          k = 1 + (episode + round) % 3;
           if (rob.rob[t].size() >= k) begin
             rob.req_flush_thread = t;
             rob.req_flush_tag    = rob.rob[t][rob.rob[t].size()-k].op.tag;
@@ -570,31 +629,35 @@
           end
         end
         default: begin
-          if (round_kind == 2 && rob.rob[low_thread].size() != 0) begin
+          if (round_kind == ROUND_COMMIT_MIN && rob.rob[low_thread].size() != 0) begin
             release_inst(rob.rob[low_thread][0], 0);
             stats.bump("pool_corner_commit_minimum");
           end
           // up to and including the oldest op of the contested queue
           for (int i = 0; i < rob.rob[high_thread].size(); i++) begin
             release_inst(rob.rob[high_thread][i], 0);
-            if (rob.rob[high_thread][i].op.kind == want) break;
+            if (rob.rob[high_thread][i].op.kind == want) begin
+              contest_op = rob.rob[high_thread][i];
+              break;
+            end
           end
-          contest = round_kind == 0 && next_kind(low_thread) == want &&
-                    next_kind(high_thread) == want;
+          contest = round_kind != ROUND_COMMIT_MIN && contest_op != null &&
+                    next_kind(low_thread) == want && next_kind(high_thread) == want &&
+                    held_before[low_thread] >= (contest_store ? SQ_MIN : LQ_MIN) &&
+                    held_before[high_thread] >= half_of(q) &&
+                    held_before[low_thread] + held_before[high_thread] ==
+                    (contest_store ? SQ_ENTRIES : LQ_ENTRIES);
         end
       endcase
       stage = 5;
     endfunction
 
     // Once nothing moves, no thread may wait for an entry of a queue that
-    // the split rule offers it. With equal holdings the thread served first
-    // is not known, so a thread waits wrongly only if both orders offer it.
+    // the rule offers it, whichever turn and reading the room check allows.
     function bit pool_none_waits();
       for (int t = 0; t < THREADS; t++) begin
         nas_op op;
-        int    held[THREADS];
-        int    least;
-        int    entries;
+        int    q;
         int    offered;
         if (vif.disp_ready[t] !== 1'b1) begin
           stop($sformatf("episode %0d round %0d: disp_ready[%0d] is low %0d cycles after the last flush, commit or acceptance",
@@ -604,49 +667,59 @@
         if (rob.disp_ptr[t] >= rob.prog[t].size()) continue;
         op = rob.prog[t][rob.disp_ptr[t]];
         if (!rob.window_ok(t, op)) continue;
-        least   = op.kind == KIND_LOAD ? LQ_MIN : SQ_MIN;
-        entries = op.kind == KIND_LOAD ? LQ_ENTRIES : SQ_ENTRIES;
-        for (int u = 0; u < THREADS; u++)
-          held[u] = op.kind == KIND_LOAD ? rob.held_lq[u] : rob.held_sq[u];
-        if (held[0] != held[1])
-          offered = rob.split_room(entries, least, held, held[0] < held[1] ? 0 : 1, t);
-        else begin
-          offered = rob.split_room(entries, least, held, 0, t);
-          if (rob.split_room(entries, least, held, 1, t) < offered)
-            offered = rob.split_room(entries, least, held, 1, t);
-        end
+        q       = op.kind == KIND_LOAD ? 0 : 1;
+        offered = rob.expect_room[q][t];
         if (offered > 0) begin
           stop($sformatf("episode %0d round %0d: thread %0d waits with its next %s while %0d entries are offered to it (thread 0 holds %0d, thread 1 holds %0d, room %0d)",
-                         episode, round, t, kind_name(op.kind), offered, held[0], held[1],
-                         op.kind == KIND_LOAD ? rob.room_lq[t] : rob.room_sq[t]));
+                         episode, round, t, kind_name(op.kind), offered, held_in(q, 0),
+                         held_in(q, 1), q == 0 ? rob.room_lq[t] : rob.room_sq[t]));
           return 1'b0;
         end
       end
       return 1'b1;
     endfunction
 
-    // The thread holding fewer entries of the contested queue must win.
+    // One pool entry was freed with both threads waiting for it. The thread
+    // at its minimum must win when it contended in the cycle the entry came
+    // free. Otherwise the odd entry goes by turn.
     function void pool_settle();
-      int after[THREADS];
-      for (int t = 0; t < THREADS; t++)
-        after[t] = contest_store ? rob.held_sq[t] : rob.held_lq[t];
+      int     after[THREADS];
+      int     winner;
+      longint free_at;
+      bit     contending;
+      for (int t = 0; t < THREADS; t++) after[t] = held_in(contest_store ? 1 : 0, t);
       if (!pool_none_waits()) return;
       if (contest) begin
-        int winner;
         winner = -1;
-        if (after[low_thread] == held_before[low_thread] + 1) winner = low_thread;
-        else if (after[high_thread] == held_before[high_thread]) winner = high_thread;
-        if (winner >= 0) begin
-          contests++;
-          wins[winner]++;
-          if (held_before[winner] < held_before[1 - winner]) fewer_wins++;
-          else more_wins++;
-          win_order = {win_order, $sformatf("%0d", winner)};
-          stats.bump("pool_corner_contest");
+        if (after[low_thread] == held_before[low_thread] + 1 &&
+            after[high_thread] == held_before[high_thread] - 1)
+          winner = low_thread;
+        else if (after[low_thread] == held_before[low_thread] &&
+                 after[high_thread] == held_before[high_thread])
+          winner = high_thread;
+        if (winner < 0) begin
+          stop($sformatf("episode %0d round %0d: one pool entry was freed and thread %0d went from %0d to %0d entries, thread %0d from %0d to %0d",
+                         episode, round, low_thread, held_before[low_thread], after[low_thread],
+                         high_thread, held_before[high_thread], after[high_thread]));
+          return;
+        end
+        free_at    = (contest_store ? contest_op.ack_cycle : contest_op.commit_cycle) + 2;
+        contending = take_before >= free_at - nas_rob::CONTEND_CYCLES;
+        if (contending) begin
+          held_contests++;
+          held_order = {held_order, winner == low_thread ? "m" : "F"};
+          if (winner != low_thread) held_lost++;
+          stats.bump("pool_corner_contest_contending");
+        end else begin
+          lapsed_contests++;
+          if (winner == low_thread) lapsed_min_wins++;
+          else lapsed_full_wins++;
+          lapsed_order = {lapsed_order, winner == low_thread ? "m" : "f"};
+          stats.bump("pool_corner_contest_lapsed");
         end
       end
       round++;
-      if (round < 9) pool_plan();
+      if (round < ROUNDS) pool_plan();
       else pool_end();
     endfunction
 
@@ -656,6 +729,10 @@
         rob.release_operands(t);
         rob.disp_max[t] = SLOTS;
       end
+      if (held_order != "" && held_order[held_order.len()-1] != " ")
+        held_order = {held_order, " "};
+      if (lapsed_order != "" && lapsed_order[lapsed_order.len()-1] != " ")
+        lapsed_order = {lapsed_order, " "};
       stage = 6;
     endfunction
 
@@ -664,7 +741,7 @@
     // =========================================================================
     // Both threads fill half of the contested queue together, one or two ops
     // a cycle. In each round dispatch is held while both free their oldest
-    // entry, so the short pool then stands before both threads at once.
+    // entry, so two pool entries then stand before both threads at once.
     function void pool_equal_begin();
       int half;
       fill_rate     = episode - MIN_EPISODES < 2 ? 1 : 2;
@@ -678,9 +755,8 @@
         add_mix(t, contest_store ? 0 : EQUAL_ROUNDS + 4, contest_store ? EQUAL_ROUNDS + 4 : 0);
         rob.disp_limit[t] = fill_end[t];
       end
-      if (tie_order != "") tie_order = {tie_order, " "};
+      if (pair_order != "") pair_order = {pair_order, " "};
       round      = 0;
-      tie_last   = -1;
       episode_at = cycle;
       stage      = 10;
       stage_at   = cycle;
@@ -713,23 +789,20 @@
       stage_at = cycle;
     endfunction
 
-    // A contest is a short pool that the rule gives to one thread only.
+    // Two free pool entries with both threads one below half: each is
+    // offered one.
     function void pool_equal_open();
-      int held[THREADS];
-      int free_beyond;
+      int q;
       int least;
       bit [2:0] want;
+      q     = contest_store ? 1 : 0;
       want  = contest_store ? KIND_STORE : KIND_LOAD;
       least = contest_store ? SQ_MIN : LQ_MIN;
-      free_beyond = contest_store ? SQ_ENTRIES : LQ_ENTRIES;
       for (int t = 0; t < THREADS; t++) begin
-        held[t]        = contest_store ? rob.held_sq[t] : rob.held_lq[t];
-        held_before[t] = held[t];
-        free_beyond   -= held[t] > least ? held[t] : least;
+        held_before[t] = held_in(q, t);
         open_ptr[t]    = rob.disp_ptr[t];
       end
-      served_first = held[0] < held[1] ? 0 : held[1] < held[0] ? 1 : -1;
-      contest = free_beyond > 0 && free_beyond <= 2 && held[0] >= least && held[1] >= least &&
+      contest = held_before[0] == half_of(q) - 1 && held_before[1] == half_of(q) - 1 &&
                 next_kind(0) == want && next_kind(1) == want;
       for (int t = 0; t < THREADS; t++) rob.disp_limit[t] = 1 << 30;
       open_at = cycle;
@@ -740,28 +813,17 @@
       if (!pool_none_waits()) return;
       if (contest) begin
         longint first_at[THREADS];
-        int     winner;
+        bit     both;
         for (int t = 0; t < THREADS; t++)
           first_at[t] = rob.disp_ptr[t] > open_ptr[t] ? rob.prog[t][open_ptr[t]].last_inst.acc_cycle
                                                       : NEVER;
-        winner = first_at[0] < first_at[1] ? 0 : first_at[1] < first_at[0] ? 1 : -1;
-        if (served_first >= 0) begin
-          uneven++;
-          if (winner != served_first) uneven_lost++;
-          stats.bump("pool_corner_uneven_contest");
-        end else begin
-          ties++;
-          if (winner < 0) begin
-            tie_both++;
-            tie_order = {tie_order, "b"};
-          end else begin
-            tie_wins[winner]++;
-            if (winner == tie_last) tie_repeats++;
-            tie_last  = winner;
-            tie_order = {tie_order, $sformatf("%0d", winner)};
-          end
-          stats.bump("pool_corner_tie_contest");
-        end
+        both = first_at[0] == first_at[1] && first_at[0] != NEVER &&
+               held_in(contest_store ? 1 : 0, 0) == held_before[0] + 1 &&
+               held_in(contest_store ? 1 : 0, 1) == held_before[1] + 1;
+        pairs++;
+        if (both) pairs_both++;
+        pair_order = {pair_order, both ? "b" : first_at[0] < first_at[1] ? "0" : "1"};
+        stats.bump("pool_corner_equal_round");
       end
       round++;
       if (round < EQUAL_ROUNDS) pool_equal_free();
@@ -1078,53 +1140,60 @@
     function void requirements();
       case (test)
         "pool_corner": begin
+          string waits;
+          waits = "";
+          for (int e = 0; e < MIN_EPISODES; e++)
+            waits = {waits, $sformatf(" %0d/%0d", pass_wait[e][0], pass_wait[e][1])};
           $display("POOL   thread at its minimum (16 LQ, 12 SQ) with the other at its maximum (48 LQ, 36 SQ) reached in %0d of 8 episodes, fill cycles %0d %0d %0d %0d (one op a cycle) %0d %0d %0d %0d (two)",
                    stats.get("pool_corner_filled"), fill_cycles[0], fill_cycles[1],
                    fill_cycles[2], fill_cycles[3], fill_cycles[4], fill_cycles[5],
                    fill_cycles[6], fill_cycles[7]);
-          $display("POOL   last pool entry contests %0d, won by the thread holding fewer entries %0d times and by the other %0d times (target none), by thread 0 %0d and thread 1 %0d times, in order %s",
-                   contests, fewer_wins, more_wins, wins[0], wins[1], win_order);
+          $display("POOL   cycles from the last take near its minimum of the thread at its minimum to the first take beyond half of the other, LQ/SQ per episode:%s (target more than 128, the later within %0d of its lapse, late in %0d episodes)",
+                   waits, PASS_SLACK, pass_late);
+          $display("POOL   last pool entry contests with the thread at its minimum contending %0d, lost by it %0d times (target none), in order %s",
+                   held_contests, held_lost, held_order);
+          $display("POOL   last pool entry contests after its contention lapsed %0d, won by the thread at its minimum %0d times and by the other %0d times (target both), in order %s",
+                   lapsed_contests, lapsed_min_wins, lapsed_full_wins, lapsed_order);
           $display("POOL   both threads at half of the LQ (32) and of the SQ (24) reached in %0d of 4 episodes, fill cycles %0d %0d (one op a cycle) %0d %0d (two)",
                    stats.get("pool_corner_equal_filled"), equal_fill_cycles[0],
                    equal_fill_cycles[1], equal_fill_cycles[2], equal_fill_cycles[3]);
-          $display("POOL   contests with equal holdings %0d, first entry to thread 0 %0d and thread 1 %0d times, to both in one cycle %0d times, to the previous winner again %0d times (target alternating), in order %s",
-                   ties, tie_wins[0], tie_wins[1], tie_both, tie_repeats, tie_order);
-          $display("POOL   contests with unequal holdings after them %0d, lost by the thread holding fewer entries %0d times (target none)",
-                   uneven, uneven_lost);
-          $display("POOL   room checked against the free entries in %0d LQ and %0d SQ cycles with 1 to 3 pool entries free and both threads ready",
-                   stats.get("room_lq_short_pool"), stats.get("room_sq_short_pool"));
-          $display("POOL   room checked against the split of a short pool in %0d LQ and %0d SQ cycles, of them %0d and %0d with equal holdings",
-                   stats.get("room_lq_split"), stats.get("room_sq_split"),
-                   stats.get("room_lq_split_tie"), stats.get("room_sq_split_tie"));
-          if (stats.get("room_lq_short_pool") == 0 || stats.get("room_sq_short_pool") == 0)
-            fail("no cycle with 1 to 3 free pool entries in the LQ and in the SQ");
-          if (stats.get("room_lq_split_tie") == 0 || stats.get("room_sq_split_tie") == 0)
-            fail("no cycle checked a short pool split between equal holdings in the LQ and in the SQ");
+          $display("POOL   rounds with two free pool entries and both threads one below half %0d, both taking one in the same cycle %0d times (target all), in order %s",
+                   pairs, pairs_both, pair_order);
+          $display("POOL   room checked with 1 to 3 pool entries free and both threads ready in %0d LQ and %0d SQ cycles, odd splits %0d and %0d, cap deciding %0d and %0d",
+                   stats.get("room_lq_short_pool"), stats.get("room_sq_short_pool"),
+                   stats.get("room_lq_split_odd"), stats.get("room_sq_split_odd"),
+                   stats.get("room_lq_cap_decides"), stats.get("room_sq_cap_decides"));
+          if (stats.get("room_lq_split_odd") == 0 || stats.get("room_sq_split_odd") == 0)
+            fail("no odd split of a short pool was checked in the LQ and in the SQ");
+          if (stats.get("room_lq_cap_decides") == 0 || stats.get("room_sq_cap_decides") == 0)
+            fail("no cycle in which the contention cap decides room was checked in the LQ and in the SQ");
           if (stats.get("pool_corner_filled") != 8)
             fail($sformatf("%0d of 8 episodes reached the minimum and maximum",
                            stats.get("pool_corner_filled")));
+          if (pass_late != 0)
+            fail($sformatf("in %0d episodes the full thread passed half of a queue more than %0d cycles after the contention lapsed",
+                           pass_late, PASS_SLACK));
           if (stats.get("pool_corner_equal_filled") != 4)
             fail($sformatf("%0d of 4 episodes reached equal holdings",
                            stats.get("pool_corner_equal_filled")));
-          if (contests < 8)
-            fail($sformatf("only %0d contests for the last pool entry were decided", contests));
-          else if (more_wins != 0)
-            fail($sformatf("the thread holding more entries won %0d of %0d contests for the last pool entry",
-                           more_wins, contests));
-          if (ties < 12)
-            fail($sformatf("only %0d contests with equal holdings were decided", ties));
-          else if (tie_both != 0)
-            fail($sformatf("both threads took a pool entry in the first cycle of %0d of %0d contests with equal holdings",
-                           tie_both, ties));
-          else if (tie_repeats != 0)
-            fail($sformatf("the first entry went to the previous winner again in %0d of %0d contests with equal holdings, in order %s",
-                           tie_repeats, ties, tie_order));
-          else if (tie_wins[0] == 0 || tie_wins[1] == 0)
-            fail($sformatf("the first entry went to thread %0d in all %0d contests with equal holdings",
-                           tie_wins[0] == 0 ? 1 : 0, ties));
-          if (uneven_lost != 0)
-            fail($sformatf("the thread holding fewer entries lost %0d of %0d contests with unequal holdings",
-                           uneven_lost, uneven));
+          if (held_contests < 8)
+            fail($sformatf("only %0d contests with the thread at its minimum contending were decided",
+                           held_contests));
+          else if (held_lost != 0)
+            fail($sformatf("the thread at its minimum lost %0d of %0d contests in which it contended",
+                           held_lost, held_contests));
+          if (lapsed_contests < 8)
+            fail($sformatf("only %0d contests after the contention lapsed were decided",
+                           lapsed_contests));
+          else if (lapsed_min_wins == 0 || lapsed_full_wins == 0)
+            fail($sformatf("the %s won all %0d contests after the contention lapsed",
+                           lapsed_min_wins == 0 ? "full thread" : "thread at its minimum",
+                           lapsed_contests));
+          if (pairs < 12)
+            fail($sformatf("only %0d rounds with equal holdings were decided", pairs));
+          else if (pairs_both != pairs)
+            fail($sformatf("both threads took a pool entry in the same cycle in %0d of %0d rounds with equal holdings, in order %s",
+                           pairs_both, pairs, pair_order));
         end
         "fairness_store_miss": begin
           if (stats.get("fairness_share_full") != 64'(THREADS) || stats.get("l1_drain_miss") < 40)
