@@ -251,6 +251,8 @@ module nas_amo_exec (
   reg  [WORD_ADDR_W-1:0]                     addr_q;
   reg  [DATA_W-1:0]                          data_q;
   reg  [MASK_W-1:0]                          mask_q;
+  reg                                        word_q;
+  reg                                        high_q;
   reg  [DATA_W-1:0]                          old_q;
   reg  [DATA_W-1:0]                          result_q;
   reg  [DATA_W-1:0]                          rep_data_q;
@@ -275,10 +277,12 @@ module nas_amo_exec (
   wire [DATA_W-1:0]                          alu_lanes;
   wire [DATA_W-1:0]                          alu_old;
 
+  // The size is decoded from the mask at the start, because decoding mask_q
+  // here put its fanout in front of the 64-bit add.
   nas_amo_alu u_alu (
       .op       (op_q),
-      .word     (mask_q != {MASK_W{1'b1}}),
-      .high     (mask_q[MASK_W/2]),
+      .word     (word_q),
+      .high     (high_q),
       .old_word (old_q),
       .lanes    (data_q),
       .new_lanes(alu_lanes),
@@ -485,6 +489,8 @@ module nas_amo_exec (
       addr_q    <= read_addr;
       data_q    <= read_data;
       mask_q    <= read_mask;
+      word_q    <= (read_mask != {MASK_W{1'b1}});
+      high_q    <= read_mask[MASK_W/2];
     end
     if ((state_q == EXEC_AMO_RESP) && ld_hit) begin
       old_q <= ld_resp_data;
