@@ -53,8 +53,10 @@ effect. ``disp_ready`` and ``reg_req_ready`` rise in the third cycle after
 one, they are high after edge three). The first cycle in which they are high
 accepts a dispatch or a register request like any later cycle.
 
-After reset the queues are empty, the predictor holds no valid entry, all
-counters are zero and the registers hold their reset values. The contents of
+After reset the queues are empty, no thread contends for a queue (Section
+4.1), the predictor holds no valid entry, all counters are zero and the
+registers hold their reset values. Both threads are offered a room of two in
+each queue in the first cycle in which ``disp_ready`` is high. The contents of
 the predictor's SRAM are never used after reset.
 
 The L1 data cache is reset whenever the block is. Both run on the one core
