@@ -446,3 +446,84 @@ fault: a floor set and passed in one cycle, tag wraps of the floors, a
 flushed store held by a floor, both load pipes, a walking load, SC, AMO and
 trapped stores, and the 16 MiB property of the tag, which a script checked
 over all 2^21 - 1 differences of the low 21 word-address bits.
+
+10. Sixth change review
+=======================
+
+The dispatch room was changed so that a thread whose entries drain slowly
+cannot keep the shared pool from the other thread. A first plan served the
+thread holding fewer entries first from a short pool. Two reviews and the
+first runs against it found rows P2 to P4, and it was dropped. The plan
+taken keeps the split of a short pool and adds a contention cap: while a
+thread contends for a queue and holds fewer than half of it, a thread
+holding half or more is offered no pool entry. Two further reviews modelled
+the cap cycle by cycle. All reviews saw only the requirements and the plan,
+and their figures come from their own simplified models of the room rule.
+
+====  ==========================================  ============  ====================================  ==========================================
+Row   Failing case                                Severity      Fix                                   Covering test or run
+====  ==========================================  ============  ====================================  ==========================================
+P1    Thread A stores to missing lines and holds  Target miss   A thread that contends for a queue    ``fairness_pair_late2``,
+      36 SQ entries. Thread B runs ``ld; ld;      (84.7 % of    and holds fewer than half of it       ``fairness_pair_late4`` and
+      lw; sd; sd`` with its operands 2 cycles     solo, target  caps the other thread at half: a      ``fairness_pair_drawn`` (each thread as
+      after the dispatch response. Every entry    85 %)         thread holding half or more is        B, fail below 85 %), the room rule check
+      that the turn gives A stays for a whole                   offered no pool entry of that queue.  of the dispatch model in every test.
+      fill, so B is held to its 12 entries.
+P2    First plan: a ready but idle thread at its  Corner case   Dropped. Contention lapses 128        ``pool_corner`` (each thread reaches its
+      minimum is always served first, so the      lost          cycles after the thread's last        minimum with the other at its maximum
+      other thread stops two entries short of                   counted take.                         after the lapse), the lapse rounds of
+      its maximum.                                                                                    ``tb_nas_alloc``.
+P3    First plan: B is flushed, blocked or two    Target miss   Dropped. Under the cap a thread that  ``a_room_cap`` of the room proof and
+      below its minimum, so it lacks nothing.     (80 % with a  holds half or more takes nothing      checker, the room rule check.
+      A takes the free pool at once and keeps     flush every   while the other contends, whatever
+      it until its fills.                         200 cycles)   the other lacks.
+P4    First plan: with equal counts the whole     Starvation    Dropped. The kept split offers one    Rounds with equal holdings of
+      short pool goes to one thread, and the      until a       entry to each thread at equal         ``pool_corner``.
+      turn moves in cycles with no free entry.    drain         counts.
+      Dispatch out of phase leaves both threads
+      without an entry.
+P5    Window of 16 cycles: a pause of B of 17     Target miss   The window is 128 cycles.             Boundary rounds of ``tb_nas_alloc``
+      cycles or more ends its contention, and A   (83.0 % with                                        (capped 128 cycles after the last
+      takes the pool back up to 36.               20 cycles                                           counted take, offered room at 129), the
+                                                  every 500)                                          room proof against windows of 127 and
+                                                                                                      129.
+P6    A thread far below its minimum takes an     Performance   Only a take after which the thread    Rounds of ``tb_nas_alloc`` with takes
+      entry every 16 cycles and caps the other    (-32 % for    holds its minimum less one or more    below that level, the room proof
+      at half, although it never needs the pool.  the capped    counts.                               against a copy without the condition.
+                                                  thread)
+P7    A reload of 16 beside the cycle's own take  Ambiguity     Section 4.1 states the cycles of      As P5.
+      makes a 17-cycle window.                                  contention exactly. The countdown is
+                                                                reloaded with the window less one.
+P8    The specification offered the pool to a     Ambiguity     Section 4.1: such a thread is         The room rule check in every test.
+      contending thread whose ready is low, and                 offered nothing and still holds the
+      left open whether that thread still holds                 other thread back.
+      the other back.
+P9    The cycle in which a flushed op returns     Ambiguity     Section 4.1: the cycle after the      The room rule check, which models
+      its entry, and so the holdings that the                   flush.                                holdings from that definition.
+      cap compares, were not stated.
+P10   A thread near its minimum takes and         Performance   None. The capped thread keeps half    Listed in the README's known issues.
+      returns one entry every 100 cycles. It      (-31 % for    of the queue, and a credit counter
+      never uses the pool but holds the other     the capped    that would shorten contention for
+      thread at half.                             thread)       such a thread was not taken in this
+                                                                change.
+P11   B pauses for 116 to 127 cycles. Its         Performance   None. As P10.                         Listed in the README's known issues.
+      contention ends before its new takes        (92.6 % with
+      reach its minimum less one, and A retakes   120 cycles
+      the pool.                                   every 1,000)
+P12   B pauses for longer than the window, again  Target miss   None. A longer window holds the       Listed in the README's known issues.
+      within about 600 cycles. A takes the pool   for that      other thread at half for longer
+      in every pause and gives it back only at    traffic       after a thread really stops.
+      its fill rate.                              (84.2 % with
+                                                  150 cycles
+                                                  every 600)
+====  ==========================================  ============  ====================================  ==========================================
+
+The reviews also worked the following cases through the plan and found no
+fault: an entry offered that is not free, a thread taking the other's unused
+minimum or passing its maximum (exhaustive checks of the rule's states and
+millions of random cycles with flushes, resets and two takes in one cycle),
+both threads near half, where a thread can end one entry above half, the
+flush cycle, reset in mid-traffic, the commit order of each thread, and
+timing, since every new term is a compare of the count flops prepared per
+pair of takes. They put the motivating case at 99 % of solo, with B at 15
+to 20 SQ entries within about 200 to 330 cycles of its start.
