@@ -135,8 +135,12 @@ module nas_alloc_room (
 
         assign at_half[thread*TAKES+take] = (count[thread*CNT_W+:CNT_W] >= HALF_LESS);
 
+        // At small minimums the takes alone can reach the counted level, and
+        // the compare constant would go below zero.
         if (take == 0) begin : g_none
           assign counted[thread*TAKES+take] = 1'b0;
+        end else if (COUNTED_FROM <= take) begin : g_always
+          assign counted[thread*TAKES+take] = 1'b1;
         end else begin : g_some
           localparam             COUNTED_TAKEN = COUNTED_FROM - take;
           localparam [CNT_W-1:0] COUNTED_LESS  = COUNTED_TAKEN[CNT_W-1:0];
