@@ -1,4 +1,5 @@
 dv/sva/nas_alloc_sva.sv
+dv/sva/nas_alloc_room_sva.sv
 dv/sva/nas_lsm_sva.sv
 dv/sva/nas_pred_sva.sv
 dv/sva/nas_csr_sva.sv

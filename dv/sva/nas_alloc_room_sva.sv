@@ -1,0 +1,167 @@
+// =============================================================================
+// nas_alloc_room_sva.sv : dispatch room against the split rule
+// =============================================================================
+
+module nas_alloc_room_sva (
+    clk,
+    rst_n,
+    count,
+    alloc,
+    hold,
+    flush,
+    room,
+    turn_q
+);
+
+`include "nas_params.vh"
+`include "nas_defs.vh"
+
+  parameter MIN   = 16;
+  parameter POOL  = 32;
+  parameter CNT_W = 7;
+
+  localparam SLOT_CNT_W = 2;
+
+  input logic                              clk;
+  input logic                              rst_n;
+  input logic [NAS_THREADS*CNT_W-1:0]      count;
+  input logic [NAS_THREADS*SLOT_CNT_W-1:0] alloc;
+  input logic [NAS_THREADS-1:0]            hold;
+  input logic [NAS_THREADS-1:0]            flush;
+  input logic [NAS_THREADS*ROOM_W-1:0]     room;
+  input logic                              turn_q;
+
+  // ===========================================================================
+  // Reference rule
+  // ===========================================================================
+  // Returns the room codes of both threads and, in the top bit, whether the
+  // turn flips. The formal harness of this unit holds the same function.
+  function automatic logic [NAS_THREADS*ROOM_W:0] room_rule(
+      input int                     held0,
+      input int                     held1,
+      input logic [NAS_THREADS-1:0] blocked,
+      input logic                   flushed,
+      input logic                   turn,
+      input int                     min,
+      input int                     pool);
+    int                            held [NAS_THREADS];
+    int                            own  [NAS_THREADS];
+    int                            lack [NAS_THREADS];
+    int                            share[NAS_THREADS];
+    int                            free_pool;
+    logic                          first;
+    logic                          flip;
+    logic [NAS_THREADS*ROOM_W-1:0] result;
+
+    held[0]   = held0;
+    held[1]   = held1;
+    free_pool = pool;
+    flip      = 1'b0;
+    first     = 1'b0;
+
+    // own entries, then what each thread lacks of two
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      own[t] = (held[t] < min) ? min - held[t] : 0;
+      if (own[t] > 2) own[t] = 2;
+      if (held[t] > min) free_pool = free_pool - (held[t] - min);
+      if (blocked[t]) own[t] = 0;
+      lack[t]  = blocked[t] ? 0 : 2 - own[t];
+      share[t] = lack[t];
+    end
+
+    // short pool
+    if (flushed) begin
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (share[t] > free_pool) share[t] = free_pool;
+      end
+    end else if (lack[0] + lack[1] > free_pool) begin
+      if (held[0] == held[1]) begin
+        first = turn;
+        flip  = 1'b1;
+      end else begin
+        first = held[1] < held[0];
+      end
+      if (first) begin
+        share[1] = (lack[1] < free_pool) ? lack[1] : free_pool;
+        share[0] = free_pool - share[1];
+      end else begin
+        share[0] = (lack[0] < free_pool) ? lack[0] : free_pool;
+        share[1] = free_pool - share[0];
+      end
+    end
+
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      result[t*ROOM_W+:ROOM_W] = ROOM_W'(own[t] + share[t]);
+    end
+    return {flip, result};
+  endfunction
+
+  // ===========================================================================
+  // Room and turn one cycle later
+  // ===========================================================================
+  int                            held  [NAS_THREADS];
+  logic [NAS_THREADS*ROOM_W:0]   rule;
+  logic [NAS_THREADS*ROOM_W-1:0] room_expected_q;
+  logic                          turn_expected_q;
+  int                            held_q[NAS_THREADS];
+
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      held[t] = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]);
+    end
+    rule = room_rule(held[0], held[1], hold | flush, |flush, turn_expected_q, MIN, POOL);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_expected_q <= '0;
+      turn_expected_q <= 1'b0;
+      held_q[0]       <= 0;
+      held_q[1]       <= 0;
+    end else begin
+      room_expected_q <= rule[NAS_THREADS*ROOM_W-1:0];
+      turn_expected_q <= turn_expected_q ^ rule[NAS_THREADS*ROOM_W];
+      held_q[0]       <= held[0];
+      held_q[1]       <= held[1];
+    end
+  end
+
+  a_room_rule : assert property (@(posedge clk) disable iff (!rst_n) room == room_expected_q);
+  a_room_turn : assert property (@(posedge clk) disable iff (!rst_n) turn_q == turn_expected_q);
+
+  // ===========================================================================
+  // Pool and minimums
+  // ===========================================================================
+  // The pool part of a thread's room is what exceeds its unused minimum,
+  // both taken from the counts the room was worked out from.
+  int unused   [NAS_THREADS];
+  int from_pool[NAS_THREADS];
+  int free_pool;
+
+  always_comb begin
+    free_pool = POOL;
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      unused[t]    = (held_q[t] < MIN) ? MIN - held_q[t] : 0;
+      from_pool[t] = int'(room[t*ROOM_W+:ROOM_W]) - unused[t];
+      if (from_pool[t] < 0) from_pool[t] = 0;
+      if (held_q[t] > MIN) free_pool = free_pool - (held_q[t] - MIN);
+    end
+  end
+
+  a_room_pool_free : assert property (@(posedge clk) disable iff (!rst_n)
+      from_pool[0] + from_pool[1] <= free_pool);
+
+  generate
+    for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
+      a_room_keep_minimum : assert property (@(posedge clk) disable iff (!rst_n)
+          int'(room[t*ROOM_W+:ROOM_W]) + unused[1-t] + held_q[0] + held_q[1] <= 2 * MIN + POOL);
+    end
+  endgenerate
+
+endmodule
+
+bind nas_alloc_room nas_alloc_room_sva #(
+    .MIN  (MIN),
+    .POOL (POOL),
+    .CNT_W(CNT_W)
+) u_sva (.*);
