@@ -544,7 +544,7 @@ mutants-prove:
 # the target. Every file also carries its own time limit, below this one.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_PROOFS  := nas_lsm nas_lsm_age nas_lsm_cover nas_lq_order nas_lq_order_cover \
-                  nas_sq_filter nas_own_match nas_alloc_tree nas_alloc_lists
+                  nas_sq_filter nas_own_match nas_alloc_tree nas_alloc_lists nas_alloc_room
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 660
 SBY            ?= sby
