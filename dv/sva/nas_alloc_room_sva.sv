@@ -1,5 +1,5 @@
 // =============================================================================
-// nas_alloc_room_sva.sv : dispatch room against the split rule
+// nas_alloc_room_sva.sv : dispatch room against the split and the cap
 // =============================================================================
 
 module nas_alloc_room_sva (
@@ -20,7 +20,10 @@ module nas_alloc_room_sva (
   parameter POOL  = 32;
   parameter CNT_W = 7;
 
-  localparam SLOT_CNT_W = 2;
+  localparam SLOT_CNT_W     = 2;
+  localparam HALF           = MIN + POOL / 2;
+  localparam CONTEND_CYCLES = 16;
+  localparam CONTEND_W      = $clog2(CONTEND_CYCLES);
 
   input logic                              clk;
   input logic                              rst_n;
@@ -40,6 +43,7 @@ module nas_alloc_room_sva (
       input int                     held0,
       input int                     held1,
       input logic [NAS_THREADS-1:0] blocked,
+      input logic [NAS_THREADS-1:0] capped,
       input logic                   flushed,
       input logic                   turn,
       input int                     min,
@@ -49,7 +53,7 @@ module nas_alloc_room_sva (
     int                            lack [NAS_THREADS];
     int                            share[NAS_THREADS];
     int                            free_pool;
-    logic                          first;
+    int                            half_pool;
     logic                          flip;
     logic [NAS_THREADS*ROOM_W-1:0] result;
 
@@ -57,7 +61,6 @@ module nas_alloc_room_sva (
     held[1]   = held1;
     free_pool = pool;
     flip      = 1'b0;
-    first     = 1'b0;
 
     // own entries, then what each thread lacks of two
     for (int t = 0; t < NAS_THREADS; t++) begin
@@ -65,28 +68,29 @@ module nas_alloc_room_sva (
       if (own[t] > 2) own[t] = 2;
       if (held[t] > min) free_pool = free_pool - (held[t] - min);
       if (blocked[t]) own[t] = 0;
-      lack[t]  = blocked[t] ? 0 : 2 - own[t];
+      lack[t]  = (blocked[t] || capped[t]) ? 0 : 2 - own[t];
       share[t] = lack[t];
     end
+    half_pool = free_pool >>> 1;
 
     // short pool
     if (flushed) begin
       for (int t = 0; t < NAS_THREADS; t++) begin
         if (share[t] > free_pool) share[t] = free_pool;
       end
-    end else if (lack[0] + lack[1] > free_pool) begin
-      if (held[0] == held[1]) begin
-        first = turn;
-        flip  = 1'b1;
-      end else begin
-        first = held[1] < held[0];
-      end
-      if (first) begin
-        share[1] = (lack[1] < free_pool) ? lack[1] : free_pool;
-        share[0] = free_pool - share[1];
-      end else begin
-        share[0] = (lack[0] < free_pool) ? lack[0] : free_pool;
-        share[1] = free_pool - share[0];
+    end else if (lack[0] + lack[1] <= free_pool) begin
+      share[0] = lack[0];
+      share[1] = lack[1];
+    end else if (lack[0] <= half_pool) begin
+      share[1] = free_pool - lack[0];
+    end else if (lack[1] <= half_pool) begin
+      share[0] = free_pool - lack[1];
+    end else begin
+      share[0] = half_pool;
+      share[1] = half_pool;
+      if ((free_pool & 1) != 0) begin
+        share[turn] = half_pool + 1;
+        flip        = 1'b1;
       end
     end
 
@@ -97,30 +101,64 @@ module nas_alloc_room_sva (
   endfunction
 
   // ===========================================================================
-  // Room and turn one cycle later
+  // Contention and cap
   // ===========================================================================
-  int                            held  [NAS_THREADS];
-  logic [NAS_THREADS*ROOM_W:0]   rule;
-  logic [NAS_THREADS*ROOM_W-1:0] room_expected_q;
-  logic                          turn_expected_q;
-  int                            held_q[NAS_THREADS];
+  // Room worked out in cycle n is offered in n + 1, where a thread contends
+  // when it took an entry in one of the 16 cycles before. These are cycle n
+  // itself and the 15 cycles that the countdown still covers.
+  logic [NAS_THREADS-1:0][CONTEND_W-1:0] contend_q;
+  logic [NAS_THREADS-1:0]                taking;
+  logic [NAS_THREADS-1:0]                contending;
+  logic [NAS_THREADS-1:0]                capped;
+  int                                    held[NAS_THREADS];
 
   always_comb begin
     for (int t = 0; t < NAS_THREADS; t++) begin
-      held[t] = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]);
+      held[t]       = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]);
+      taking[t]     = |alloc[t*SLOT_CNT_W+:SLOT_CNT_W];
+      contending[t] = taking[t] || (contend_q[t] != '0);
     end
-    rule = room_rule(held[0], held[1], hold | flush, |flush, turn_expected_q, MIN, POOL);
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      capped[t] = (held[t] >= HALF) && (held[1-t] < HALF) && contending[1-t];
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      contend_q <= '0;
+    end else begin
+      for (int t = 0; t < NAS_THREADS; t++) begin
+        if (taking[t]) begin
+          contend_q[t] <= CONTEND_W'(CONTEND_CYCLES - 1);
+        end else if (contend_q[t] != '0) begin
+          contend_q[t] <= contend_q[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Room and turn one cycle later
+  // ===========================================================================
+  logic [NAS_THREADS*ROOM_W:0]   rule;
+  logic [NAS_THREADS*ROOM_W-1:0] room_expected_q;
+  logic                          turn_expected_q;
+  logic [NAS_THREADS-1:0]        capped_q;
+  int                            held_q[NAS_THREADS];
+
+  assign rule = room_rule(held[0], held[1], hold | flush, capped, |flush, turn_expected_q, MIN, POOL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_expected_q <= '0;
       turn_expected_q <= 1'b0;
+      capped_q        <= '0;
       held_q[0]       <= 0;
       held_q[1]       <= 0;
     end else begin
       room_expected_q <= rule[NAS_THREADS*ROOM_W-1:0];
       turn_expected_q <= turn_expected_q ^ rule[NAS_THREADS*ROOM_W];
+      capped_q        <= capped;
       held_q[0]       <= held[0];
       held_q[1]       <= held[1];
     end
@@ -155,6 +193,8 @@ module nas_alloc_room_sva (
     for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
       a_room_keep_minimum : assert property (@(posedge clk) disable iff (!rst_n)
           int'(room[t*ROOM_W+:ROOM_W]) + unused[1-t] + held_q[0] + held_q[1] <= 2 * MIN + POOL);
+      a_room_cap : assert property (@(posedge clk) disable iff (!rst_n)
+          capped_q[t] |-> room[t*ROOM_W+:ROOM_W] == ROOM_NONE);
     end
   endgenerate
 
