@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 240
-depth 4
+depth 34
 
 [engines]
 smtbmc yices

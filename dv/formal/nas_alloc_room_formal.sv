@@ -16,8 +16,10 @@ module nas_alloc_room_formal (
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  localparam SLOT_CNT_W = 2;
-  localparam QUEUES     = 2;
+  localparam SLOT_CNT_W     = 2;
+  localparam QUEUES         = 2;
+  localparam CONTEND_CYCLES = 16;
+  localparam CONTEND_W      = $clog2(CONTEND_CYCLES);
 
   input wire                              clk;
   input wire                              rst_n;
@@ -32,11 +34,13 @@ module nas_alloc_room_formal (
   // Reference rule
   // ===========================================================================
   // Returns the room codes of both threads and, in the top bit, whether the
-  // turn flips. Both queues share it, told apart by their minimum and pool.
+  // turn flips. Both queues share it, told apart by their minimum, pool and
+  // half.
   function automatic logic [NAS_THREADS*ROOM_W:0] room_rule(
       input int                     held0,
       input int                     held1,
       input logic [NAS_THREADS-1:0] blocked,
+      input logic [NAS_THREADS-1:0] capped,
       input logic                   flushed,
       input logic                   turn,
       input int                     min,
@@ -46,7 +50,7 @@ module nas_alloc_room_formal (
     int                            lack [NAS_THREADS];
     int                            share[NAS_THREADS];
     int                            free_pool;
-    logic                          first;
+    int                            half_pool;
     logic                          flip;
     logic [NAS_THREADS*ROOM_W-1:0] result;
 
@@ -54,7 +58,6 @@ module nas_alloc_room_formal (
     held[1]   = held1;
     free_pool = pool;
     flip      = 1'b0;
-    first     = 1'b0;
 
     // own entries, then what each thread lacks of two
     for (int t = 0; t < NAS_THREADS; t++) begin
@@ -62,28 +65,29 @@ module nas_alloc_room_formal (
       if (own[t] > 2) own[t] = 2;
       if (held[t] > min) free_pool = free_pool - (held[t] - min);
       if (blocked[t]) own[t] = 0;
-      lack[t]  = blocked[t] ? 0 : 2 - own[t];
+      lack[t]  = (blocked[t] || capped[t]) ? 0 : 2 - own[t];
       share[t] = lack[t];
     end
+    half_pool = free_pool >>> 1;
 
     // short pool
     if (flushed) begin
       for (int t = 0; t < NAS_THREADS; t++) begin
         if (share[t] > free_pool) share[t] = free_pool;
       end
-    end else if (lack[0] + lack[1] > free_pool) begin
-      if (held[0] == held[1]) begin
-        first = turn;
-        flip  = 1'b1;
-      end else begin
-        first = held[1] < held[0];
-      end
-      if (first) begin
-        share[1] = (lack[1] < free_pool) ? lack[1] : free_pool;
-        share[0] = free_pool - share[1];
-      end else begin
-        share[0] = (lack[0] < free_pool) ? lack[0] : free_pool;
-        share[1] = free_pool - share[0];
+    end else if (lack[0] + lack[1] <= free_pool) begin
+      share[0] = lack[0];
+      share[1] = lack[1];
+    end else if (lack[0] <= half_pool) begin
+      share[1] = free_pool - lack[0];
+    end else if (lack[1] <= half_pool) begin
+      share[0] = free_pool - lack[1];
+    end else begin
+      share[0] = half_pool;
+      share[1] = half_pool;
+      if ((free_pool & 1) != 0) begin
+        share[turn] = half_pool + 1;
+        flip        = 1'b1;
       end
     end
 
@@ -116,6 +120,7 @@ module nas_alloc_room_formal (
       localparam MIN   = IS_LQ ? LQ_MIN : SQ_MIN;
       localparam POOL  = IS_LQ ? LQ_POOL : SQ_POOL;
       localparam CNT_W = IS_LQ ? LQ_CNT_W : SQ_CNT_W;
+      localparam HALF  = MIN + POOL / 2;
 
       wire [NAS_THREADS*CNT_W-1:0]      count;
       wire [NAS_THREADS*SLOT_CNT_W-1:0] alloc;
@@ -168,6 +173,35 @@ module nas_alloc_room_formal (
       end
 
       // -----------------------------------------------------------------------
+      // Contention and cap
+      // -----------------------------------------------------------------------
+      // The room worked out in cycle n is offered in n + 1, where a thread
+      // contends when it took an entry in one of the 16 cycles before. These
+      // are cycle n itself and the 15 cycles that the countdown still covers.
+      reg  [NAS_THREADS*CONTEND_W-1:0] contend_q;
+      wire [NAS_THREADS-1:0]           taking;
+      wire [NAS_THREADS-1:0]           contending;
+      wire [NAS_THREADS-1:0]           capped;
+
+      for (genvar t = 0; t < NAS_THREADS; t++) begin : g_contend
+        wire [CONTEND_W-1:0] left = contend_q[t*CONTEND_W+:CONTEND_W];
+
+        assign taking[t]     = |alloc[t*SLOT_CNT_W+:SLOT_CNT_W];
+        assign contending[t] = taking[t] || (left != '0);
+        assign capped[t]     = (held[t] >= HALF) && (held[1-t] < HALF) && contending[1-t];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            contend_q[t*CONTEND_W+:CONTEND_W] <= '0;
+          end else if (taking[t]) begin
+            contend_q[t*CONTEND_W+:CONTEND_W] <= CONTEND_W'(CONTEND_CYCLES - 1);
+          end else if (left != '0) begin
+            contend_q[t*CONTEND_W+:CONTEND_W] <= left - 1'b1;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
       // Model of the room and turn flops
       // -----------------------------------------------------------------------
       // Room starts at none, as both ready flops start low, and the turn at
@@ -175,8 +209,9 @@ module nas_alloc_room_formal (
       reg [NAS_THREADS*ROOM_W-1:0] room_expected_q;
       reg                          turn_expected_q;
       reg [NAS_THREADS*CNT_W-1:0]  held_q;
+      reg [NAS_THREADS-1:0]        capped_q;
 
-      wire [NAS_THREADS*ROOM_W:0] rule = room_rule(held[0], held[1], hold | flush, |flush,
+      wire [NAS_THREADS*ROOM_W:0] rule = room_rule(held[0], held[1], hold | flush, capped, |flush,
                                                       turn_expected_q, MIN, POOL);
 
       always @(posedge clk or negedge rst_n) begin
@@ -184,10 +219,12 @@ module nas_alloc_room_formal (
           room_expected_q <= '0;
           turn_expected_q <= 1'b0;
           held_q          <= '0;
+          capped_q        <= '0;
         end else begin
           room_expected_q <= rule[NAS_THREADS*ROOM_W-1:0];
           turn_expected_q <= turn_expected_q ^ rule[NAS_THREADS*ROOM_W];
           held_q          <= {CNT_W'(held[1]), CNT_W'(held[0])};
+          capped_q        <= capped;
         end
       end
 
@@ -214,18 +251,20 @@ module nas_alloc_room_formal (
 
       always @(*) begin
         if (rst_n) begin
-          a_room_equal : assert (room == room_expected_q);
-          a_turn_equal : assert (u_room.turn_q == turn_expected_q);
-          a_pool_free : assert (from_pool[0] + from_pool[1] <= free_pool);
+          a_room_rule : assert (room == room_expected_q);
+          a_room_turn : assert (u_room.turn_q == turn_expected_q);
+          a_room_pool_free : assert (from_pool[0] + from_pool[1] <= free_pool);
         end
       end
 
-      // Room of one thread leaves the other its unused minimum
       for (genvar t = 0; t < NAS_THREADS; t++) begin : g_thread
         always @(*) begin
           if (rst_n) begin
-            a_keep_minimum : assert (int'(room[t*ROOM_W+:ROOM_W]) + unused[1-t] +
-                                     held_before[0] + held_before[1] <= 2 * MIN + POOL);
+            a_room_keep_minimum : assert (int'(room[t*ROOM_W+:ROOM_W]) + unused[1-t] +
+                                          held_before[0] + held_before[1] <= 2 * MIN + POOL);
+            if (capped_q[t]) begin
+              a_room_cap : assert (room[t*ROOM_W+:ROOM_W] == ROOM_NONE);
+            end
           end
         end
       end
