@@ -504,23 +504,44 @@ module nas_alloc_lists_formal (
   // Minimums and room
   // ===========================================================================
   // Neither thread ever holds entries of the other's minimum. A ready thread
-  // is offered at least its unused minimum up to two plus half the free pool
-  // up to four, worked out from the previous cycle's counts after its
-  // allocations, and room never exceeds the free entries or the free pool.
+  // that is not capped is offered at least its unused minimum up to two plus
+  // half the free pool up to four, worked out from the previous cycle's
+  // counts after its allocations, and room never exceeds the free entries or
+  // the free pool.
+  localparam CONTEND_CYCLES = 16;
+  localparam CONTEND_W      = $clog2(CONTEND_CYCLES + 1);
+  localparam LQ_HALF        = LQ_THREAD_MIN + LQ_SHARED / 2;
+  localparam SQ_HALF        = SQ_THREAD_MIN + SQ_SHARED / 2;
+
   logic [NAS_THREADS-1:0][LOAD_N_W-1:0]  lq_prev_q;
   logic [NAS_THREADS-1:0][STORE_N_W-1:0] sq_prev_q;
   logic                                  prev_valid_q;
+  logic [NAS_THREADS-1:0][CONTEND_W-1:0] lq_contend_q;
+  logic [NAS_THREADS-1:0][CONTEND_W-1:0] sq_contend_q;
+
+  // A thread contends for a queue while one of the 16 cycles before took an
+  // entry of that queue.
+  function automatic logic [CONTEND_W-1:0] contend_next(input logic [CONTEND_W-1:0] left,
+                                                        input logic               taken);
+    if (taken) return CONTEND_W'(CONTEND_CYCLES);
+    if (left != '0) return left - 1'b1;
+    return left;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lq_prev_q    <= '0;
       sq_prev_q    <= '0;
       prev_valid_q <= 1'b0;
+      lq_contend_q <= '0;
+      sq_contend_q <= '0;
     end else begin
       prev_valid_q <= 1'b1;
       for (int t = 0; t < NAS_THREADS; t++) begin
-        lq_prev_q[t] <= lq_n_q[t] + LOAD_N_W'(lq_given[t]);
-        sq_prev_q[t] <= sq_n_q[t] + STORE_N_W'(sq_given[t]);
+        lq_prev_q[t]    <= lq_n_q[t] + LOAD_N_W'(lq_given[t]);
+        sq_prev_q[t]    <= sq_n_q[t] + STORE_N_W'(sq_given[t]);
+        lq_contend_q[t] <= contend_next(lq_contend_q[t], lq_given[t] != '0);
+        sq_contend_q[t] <= contend_next(sq_contend_q[t], sq_given[t] != '0);
       end
     end
   end
@@ -535,6 +556,11 @@ module nas_alloc_lists_formal (
 
   function automatic int pool_held(input int count, input int minimum);
     return (count > minimum) ? count - minimum : 0;
+  endfunction
+
+  function automatic logic capped(input int own_count, input int other_count,
+                                  input logic other_contends, input int half);
+    return (own_count >= half) && (other_count < half) && other_contends;
   endfunction
 
   function automatic int room_floor(input int own_count, input int other_count, input int minimum,
@@ -598,12 +624,19 @@ module nas_alloc_lists_formal (
     wire [ROOM_W-1:0] lq_offer = disp_lq_room[t*ROOM_W+:ROOM_W];
     wire [ROOM_W-1:0] sq_offer = disp_sq_room[t*ROOM_W+:ROOM_W];
 
+    wire lq_capped = capped(int'(lq_prev_q[t]), int'(lq_prev_q[1-t]), lq_contend_q[1-t] != '0, LQ_HALF);
+    wire sq_capped = capped(int'(sq_prev_q[t]), int'(sq_prev_q[1-t]), sq_contend_q[1-t] != '0, SQ_HALF);
+
     always @(*) begin
       if (rst_n && prev_valid_q && disp_ready[t]) begin
-        a_lq_room_floor : assert (int'(lq_offer) >= room_floor(
-            int'(lq_prev_q[t]), int'(lq_prev_q[1-t]), LQ_THREAD_MIN, LQ_SHARED));
-        a_sq_room_floor : assert (int'(sq_offer) >= room_floor(
-            int'(sq_prev_q[t]), int'(sq_prev_q[1-t]), SQ_THREAD_MIN, SQ_SHARED));
+        if (!lq_capped) begin
+          a_lq_room_floor : assert (int'(lq_offer) >= room_floor(
+              int'(lq_prev_q[t]), int'(lq_prev_q[1-t]), LQ_THREAD_MIN, LQ_SHARED));
+        end
+        if (!sq_capped) begin
+          a_sq_room_floor : assert (int'(sq_offer) >= room_floor(
+              int'(sq_prev_q[t]), int'(sq_prev_q[1-t]), SQ_THREAD_MIN, SQ_SHARED));
+        end
       end
     end
   end
