@@ -624,8 +624,10 @@ module nas_alloc_lists_formal (
     wire [ROOM_W-1:0] lq_offer = disp_lq_room[t*ROOM_W+:ROOM_W];
     wire [ROOM_W-1:0] sq_offer = disp_sq_room[t*ROOM_W+:ROOM_W];
 
-    wire lq_capped = capped(int'(lq_prev_q[t]), int'(lq_prev_q[1-t]), lq_contend_q[1-t] != '0, LQ_HALF);
-    wire sq_capped = capped(int'(sq_prev_q[t]), int'(sq_prev_q[1-t]), sq_contend_q[1-t] != '0, SQ_HALF);
+    wire lq_capped = capped(int'(lq_prev_q[t]), int'(lq_prev_q[1-t]),
+                            lq_contend_q[1-t] != '0, LQ_HALF);
+    wire sq_capped = capped(int'(sq_prev_q[t]), int'(sq_prev_q[1-t]),
+                            sq_contend_q[1-t] != '0, SQ_HALF);
 
     always @(*) begin
       if (rst_n && prev_valid_q && disp_ready[t]) begin

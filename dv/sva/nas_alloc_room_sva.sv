@@ -146,7 +146,8 @@ module nas_alloc_room_sva (
   logic [NAS_THREADS-1:0]        capped_q;
   int                            held_q[NAS_THREADS];
 
-  assign rule = room_rule(held[0], held[1], hold | flush, capped, |flush, turn_expected_q, MIN, POOL);
+  assign rule = room_rule(held[0], held[1], hold | flush, capped, |flush, turn_expected_q, MIN,
+                          POOL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
