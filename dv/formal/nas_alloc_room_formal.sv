@@ -16,10 +16,10 @@ module nas_alloc_room_formal (
 `include "nas_params.vh"
 `include "nas_defs.vh"
 
-  localparam SLOT_CNT_W     = 2;
-  localparam QUEUES         = 2;
-  localparam CONTEND_CYCLES = 16;
-  localparam CONTEND_W      = $clog2(CONTEND_CYCLES);
+  localparam SLOT_CNT_W    = 2;
+  localparam QUEUES        = 2;
+  localparam WINDOW_CYCLES = 128;
+  localparam WINDOW_W      = $clog2(WINDOW_CYCLES);
 
   input wire                              clk;
   input wire                              rst_n;
@@ -176,27 +176,29 @@ module nas_alloc_room_formal (
       // Contention and cap
       // -----------------------------------------------------------------------
       // The room worked out in cycle n is offered in n + 1, where a thread
-      // contends when it took an entry in one of the 16 cycles before. These
-      // are cycle n itself and the 15 cycles that the countdown still covers.
-      reg  [NAS_THREADS*CONTEND_W-1:0] contend_q;
-      wire [NAS_THREADS-1:0]           taking;
-      wire [NAS_THREADS-1:0]           contending;
-      wire [NAS_THREADS-1:0]           capped;
+      // contends when a counted take of it was accepted in one of the 128
+      // cycles before. These are cycle n itself and the 127 cycles that the
+      // countdown still covers. A take counts when the thread holds at least
+      // MIN - 1 entries after it.
+      reg  [NAS_THREADS*WINDOW_W-1:0] contend_q;
+      wire [NAS_THREADS-1:0]          counted;
+      wire [NAS_THREADS-1:0]          contending;
+      wire [NAS_THREADS-1:0]          capped;
 
       for (genvar t = 0; t < NAS_THREADS; t++) begin : g_contend
-        wire [CONTEND_W-1:0] left = contend_q[t*CONTEND_W+:CONTEND_W];
+        wire [WINDOW_W-1:0] left = contend_q[t*WINDOW_W+:WINDOW_W];
 
-        assign taking[t]     = |alloc[t*SLOT_CNT_W+:SLOT_CNT_W];
-        assign contending[t] = taking[t] || (left != '0);
+        assign counted[t]    = (alloc[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) && (held[t] >= MIN - 1);
+        assign contending[t] = counted[t] || (left != '0);
         assign capped[t]     = (held[t] >= HALF) && (held[1-t] < HALF) && contending[1-t];
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            contend_q[t*CONTEND_W+:CONTEND_W] <= '0;
-          end else if (taking[t]) begin
-            contend_q[t*CONTEND_W+:CONTEND_W] <= CONTEND_W'(CONTEND_CYCLES - 1);
+            contend_q[t*WINDOW_W+:WINDOW_W] <= '0;
+          end else if (counted[t]) begin
+            contend_q[t*WINDOW_W+:WINDOW_W] <= WINDOW_W'(WINDOW_CYCLES - 1);
           end else if (left != '0) begin
-            contend_q[t*CONTEND_W+:CONTEND_W] <= left - 1'b1;
+            contend_q[t*WINDOW_W+:WINDOW_W] <= left - 1'b1;
           end
         end
       end
@@ -254,6 +256,15 @@ module nas_alloc_room_formal (
           a_room_rule : assert (room == room_expected_q);
           a_room_turn : assert (u_room.turn_q == turn_expected_q);
           a_room_pool_free : assert (from_pool[0] + from_pool[1] <= free_pool);
+        end
+      end
+
+      // The unit's countdown is read by name and compared as a whole vector,
+      // so a countdown of another width fails too. The induction needs this
+      // tie, because no depth it can reach outlasts the window.
+      always @(*) begin
+        if (rst_n) begin
+          a_room_contend : assert (u_room.contend_q == contend_q);
         end
       end
 

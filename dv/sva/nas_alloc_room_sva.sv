@@ -20,10 +20,10 @@ module nas_alloc_room_sva (
   parameter POOL  = 32;
   parameter CNT_W = 7;
 
-  localparam SLOT_CNT_W     = 2;
-  localparam HALF           = MIN + POOL / 2;
-  localparam CONTEND_CYCLES = 16;
-  localparam CONTEND_W      = $clog2(CONTEND_CYCLES);
+  localparam SLOT_CNT_W    = 2;
+  localparam HALF          = MIN + POOL / 2;
+  localparam WINDOW_CYCLES = 128;
+  localparam WINDOW_W      = $clog2(WINDOW_CYCLES);
 
   input logic                              clk;
   input logic                              rst_n;
@@ -104,19 +104,21 @@ module nas_alloc_room_sva (
   // Contention and cap
   // ===========================================================================
   // Room worked out in cycle n is offered in n + 1, where a thread contends
-  // when it took an entry in one of the 16 cycles before. These are cycle n
-  // itself and the 15 cycles that the countdown still covers.
-  logic [NAS_THREADS-1:0][CONTEND_W-1:0] contend_q;
-  logic [NAS_THREADS-1:0]                taking;
-  logic [NAS_THREADS-1:0]                contending;
-  logic [NAS_THREADS-1:0]                capped;
-  int                                    held[NAS_THREADS];
+  // when a counted take of it was accepted in one of the 128 cycles before.
+  // These are cycle n itself and the 127 cycles that the countdown still
+  // covers. A take counts when the thread holds at least MIN - 1 entries
+  // after it.
+  logic [NAS_THREADS-1:0][WINDOW_W-1:0] contend_q;
+  logic [NAS_THREADS-1:0]               counted;
+  logic [NAS_THREADS-1:0]               contending;
+  logic [NAS_THREADS-1:0]               capped;
+  int                                   held[NAS_THREADS];
 
   always_comb begin
     for (int t = 0; t < NAS_THREADS; t++) begin
       held[t]       = int'(count[t*CNT_W+:CNT_W]) + int'(alloc[t*SLOT_CNT_W+:SLOT_CNT_W]);
-      taking[t]     = |alloc[t*SLOT_CNT_W+:SLOT_CNT_W];
-      contending[t] = taking[t] || (contend_q[t] != '0);
+      counted[t]    = (alloc[t*SLOT_CNT_W+:SLOT_CNT_W] != '0) && (held[t] >= MIN - 1);
+      contending[t] = counted[t] || (contend_q[t] != '0);
     end
     for (int t = 0; t < NAS_THREADS; t++) begin
       capped[t] = (held[t] >= HALF) && (held[1-t] < HALF) && contending[1-t];
@@ -128,8 +130,8 @@ module nas_alloc_room_sva (
       contend_q <= '0;
     end else begin
       for (int t = 0; t < NAS_THREADS; t++) begin
-        if (taking[t]) begin
-          contend_q[t] <= CONTEND_W'(CONTEND_CYCLES - 1);
+        if (counted[t]) begin
+          contend_q[t] <= WINDOW_W'(WINDOW_CYCLES - 1);
         end else if (contend_q[t] != '0) begin
           contend_q[t] <= contend_q[t] - 1'b1;
         end
