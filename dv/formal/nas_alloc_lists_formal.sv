@@ -508,41 +508,74 @@ module nas_alloc_lists_formal (
   // half the free pool up to four, worked out from the previous cycle's
   // counts after its allocations, and room never exceeds the free entries or
   // the free pool.
-  localparam CONTEND_CYCLES = 16;
-  localparam CONTEND_W      = $clog2(CONTEND_CYCLES + 1);
-  localparam LQ_HALF        = LQ_THREAD_MIN + LQ_SHARED / 2;
-  localparam SQ_HALF        = SQ_THREAD_MIN + SQ_SHARED / 2;
+  localparam WINDOW_CYCLES = 128;
+  localparam WINDOW_W      = $clog2(WINDOW_CYCLES);
+  localparam LQ_HALF       = LQ_THREAD_MIN + LQ_SHARED / 2;
+  localparam SQ_HALF       = SQ_THREAD_MIN + SQ_SHARED / 2;
 
   logic [NAS_THREADS-1:0][LOAD_N_W-1:0]  lq_prev_q;
   logic [NAS_THREADS-1:0][STORE_N_W-1:0] sq_prev_q;
   logic                                  prev_valid_q;
-  logic [NAS_THREADS-1:0][CONTEND_W-1:0] lq_contend_q;
-  logic [NAS_THREADS-1:0][CONTEND_W-1:0] sq_contend_q;
+  logic [NAS_THREADS-1:0][WINDOW_W-1:0]  lq_contend_q;
+  logic [NAS_THREADS-1:0][WINDOW_W-1:0]  sq_contend_q;
+  logic [NAS_THREADS-1:0]                lq_contend_prev_q;
+  logic [NAS_THREADS-1:0]                sq_contend_prev_q;
+  logic [NAS_THREADS-1:0]                lq_counted;
+  logic [NAS_THREADS-1:0]                sq_counted;
+  logic [NAS_THREADS-1:0]                lq_contending;
+  logic [NAS_THREADS-1:0]                sq_contending;
 
-  // A thread contends for a queue while one of the 16 cycles before took an
-  // entry of that queue.
-  function automatic logic [CONTEND_W-1:0] contend_next(input logic [CONTEND_W-1:0] left,
-                                                        input logic               taken);
-    if (taken) return CONTEND_W'(CONTEND_CYCLES);
+  // A thread contends for a queue in the room worked out in a cycle when it
+  // makes a counted take in that cycle or made one in the 127 before, which
+  // the countdown covers. A take counts when the thread holds at least its
+  // minimum less one after it (1 of each queue at this size).
+  function automatic logic [WINDOW_W-1:0] contend_next(input logic [WINDOW_W-1:0] left,
+                                                       input logic              counted);
+    if (counted) return WINDOW_W'(WINDOW_CYCLES - 1);
     if (left != '0) return left - 1'b1;
     return left;
   endfunction
 
+  always_comb begin
+    for (int t = 0; t < NAS_THREADS; t++) begin
+      lq_counted[t]    = (lq_given[t] != '0) &&
+          (int'(lq_n_q[t]) + int'(lq_given[t]) >= LQ_THREAD_MIN - 1);
+      sq_counted[t]    = (sq_given[t] != '0) &&
+          (int'(sq_n_q[t]) + int'(sq_given[t]) >= SQ_THREAD_MIN - 1);
+      lq_contending[t] = lq_counted[t] || (lq_contend_q[t] != '0);
+      sq_contending[t] = sq_counted[t] || (sq_contend_q[t] != '0);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lq_prev_q    <= '0;
-      sq_prev_q    <= '0;
-      prev_valid_q <= 1'b0;
-      lq_contend_q <= '0;
-      sq_contend_q <= '0;
+      lq_prev_q         <= '0;
+      sq_prev_q         <= '0;
+      prev_valid_q      <= 1'b0;
+      lq_contend_q      <= '0;
+      sq_contend_q      <= '0;
+      lq_contend_prev_q <= '0;
+      sq_contend_prev_q <= '0;
     end else begin
-      prev_valid_q <= 1'b1;
+      prev_valid_q      <= 1'b1;
+      lq_contend_prev_q <= lq_contending;
+      sq_contend_prev_q <= sq_contending;
       for (int t = 0; t < NAS_THREADS; t++) begin
         lq_prev_q[t]    <= lq_n_q[t] + LOAD_N_W'(lq_given[t]);
         sq_prev_q[t]    <= sq_n_q[t] + STORE_N_W'(sq_given[t]);
-        lq_contend_q[t] <= contend_next(lq_contend_q[t], lq_given[t] != '0);
-        sq_contend_q[t] <= contend_next(sq_contend_q[t], sq_given[t] != '0);
+        lq_contend_q[t] <= contend_next(lq_contend_q[t], lq_counted[t]);
+        sq_contend_q[t] <= contend_next(sq_contend_q[t], sq_counted[t]);
       end
+    end
+  end
+
+  // The window of the allocator is not a parameter of the unit, so it stays
+  // at 128 here. The induction of depth 1 needs the countdowns of both room
+  // units, read by name, to equal those of the harness.
+  always @(*) begin
+    if (rst_n) begin
+      a_lq_contend : assert (u_dut.u_room_lq.contend_q == lq_contend_q);
+      a_sq_contend : assert (u_dut.u_room_sq.contend_q == sq_contend_q);
     end
   end
 
@@ -624,10 +657,10 @@ module nas_alloc_lists_formal (
     wire [ROOM_W-1:0] lq_offer = disp_lq_room[t*ROOM_W+:ROOM_W];
     wire [ROOM_W-1:0] sq_offer = disp_sq_room[t*ROOM_W+:ROOM_W];
 
-    wire lq_capped = capped(int'(lq_prev_q[t]), int'(lq_prev_q[1-t]),
-                            lq_contend_q[1-t] != '0, LQ_HALF);
-    wire sq_capped = capped(int'(sq_prev_q[t]), int'(sq_prev_q[1-t]),
-                            sq_contend_q[1-t] != '0, SQ_HALF);
+    wire lq_capped = capped(int'(lq_prev_q[t]), int'(lq_prev_q[1-t]), lq_contend_prev_q[1-t],
+                            LQ_HALF);
+    wire sq_capped = capped(int'(sq_prev_q[t]), int'(sq_prev_q[1-t]), sq_contend_prev_q[1-t],
+                            SQ_HALF);
 
     always @(*) begin
       if (rst_n && prev_valid_q && disp_ready[t]) begin
