@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 240
-depth 34
+depth 8
 
 [engines]
 smtbmc yices
