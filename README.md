@@ -48,7 +48,10 @@ below, one line each.
 - Dispatch of up to two memory ops per cycle, with per-thread ready and room
   and the allocated LQ or SQ index returned in the next cycle.
 - A 64-entry LQ and a 48-entry SQ shared by two threads, with 16 LQ and 12
-  SQ entries guaranteed to each thread.
+  SQ entries guaranteed to each thread. A thread that holds half of a queue
+  is offered no pool entry of it while the other thread keeps taking entries
+  near its minimum (`doc/interface.rst`, Section 4.1). This contention cap
+  was added after the release.
 - Load operands, store operands and store data accepted out of order, with
   transfers of flushed ops dropped.
 - Two load pipes and one store-address pipe, with misaligned and
@@ -82,7 +85,8 @@ below, one line each.
 
 The figures below were measured on this revision, which adds to the
 release the bucket exemption, floors per bucket and word in the store index
-table and its 16-bit partial tag, except the protocol models, which do not
+table and its 16-bit partial tag, and the contention cap on the shared
+pools, except the protocol models, which do not
 read the RTL and were not run again. Targets are the requirements' figures, and each
 row names the make target that measured it.
 
@@ -93,29 +97,38 @@ row names the make target that measured it.
 | SQ address comparisons per load pipe per cycle | at most 1 | at most 1 (every test, by event and by counter). The store index table's partial-tag matches, up to four per load, are not SQ address comparisons and are not counted here | `make test` |
 | Warm same-thread forwarding without an ordering flush, aliasing kernels (simulator and Verilator, seed 1) | at least 97 % each | `spill_fill` 98.4 % and 99.0 %, `rmw_loop` 98.9 % and 99.2 %, `list_walk` 93.0 % and 94.0 %, `late_data` 99.4 % and 99.3 %, `partial_overlap` 100 % in both, `store_distance` 28 of 28 cases in both | `make test` (`replay_*`) |
 | Same figure, random `mixed` trace (not an aliasing kernel) | none | 84.8 % and 79.4 % | `make test` |
-| Thread B's committed-load rate while A fills its SQ share with stores to missing lines; B runs eight loads walking one array and two stores to another in each iteration | at least 85 % of solo | 95.6 % and 95.9 % in the simulator, 95.9 % and 95.4 % in Verilator (each thread as B, 1.571 loads per cycle alone) | `make test` (`fairness_store_miss`) |
-| Same, with B running `ld; ld; lw; sd` over four arrays 4 KiB apart, whose words share filter buckets with B's stores, over 6,000 cycles after 1,500 of warm-up | at least 85 % of solo | 98.8 % and 98.9 % in the simulator, 98.9 % and 98.8 % in Verilator (each thread as B, 1.500 loads per cycle alone, A holding 35.9 SQ entries on average) | `make test` (`fairness_store_alias`) |
-| Same, with B running `ld; ld; lw; ld; ld; sd; sd`, the last store to one word in every iteration, as a running total kept in memory | at least 85 % of solo | 99.9 % and 99.9 % in the simulator, 100.0 % and 100.1 % in Verilator (each thread as B, 1.240 loads per cycle alone) | `make test` (`fairness_store_total`) |
-| Same, with B running `ld; ld; lw; sd; sd`, the stores to two arrays | at least 85 % of solo | 88.5 % and 88.8 % in the simulator, 88.3 % and 88.5 % in Verilator (each thread as B, 1.000 loads per cycle alone). B, held to its 12 SQ entries, found no SQ room for its next store in about 720 of the 6,000 cycles, and its stores took 18.3 cycles from dispatch to ack | `make test` (`fairness_store_pair`) |
+| Thread B's committed-load rate while A fills its SQ share with stores to missing lines; B runs eight loads walking one array and two stores to another in each iteration | at least 85 % of solo | 96.3 % and 96.1 % in the simulator, 95.5 % and 95.6 % in Verilator (each thread as B, 1.571 loads per cycle alone, A holding 34.2 to 34.3 SQ entries on average) | `make test` (`fairness_store_miss`) |
+| Same, with B running `ld; ld; lw; sd` over four arrays 4 KiB apart, whose words share filter buckets with B's stores, over 6,000 cycles after 1,500 of warm-up | at least 85 % of solo | 98.9 % and 98.8 % in the simulator, 98.8 % and 98.7 % in Verilator (each thread as B, 1.500 loads per cycle alone, A holding 24.2 to 24.3 SQ entries on average) | `make test` (`fairness_store_alias`) |
+| Same, with B running `ld; ld; lw; ld; ld; sd; sd`, the last store to one word in every iteration, as a running total kept in memory | at least 85 % of solo | 99.2 % and 99.0 % in the simulator, 99.0 % and 98.9 % in Verilator (each thread as B, 1.240 loads per cycle alone) | `make test` (`fairness_store_total`) |
+| Same, with B running `ld; ld; lw; sd; sd`, the stores to two arrays, each op sending its address and data in the cycle after its dispatch response | at least 85 % of solo | 98.7 % and 98.7 % in the simulator, 99.0 % and 98.9 % in Verilator (each thread as B, 1.000 loads per cycle alone, A holding 23 to 24 SQ entries) | `make test` (`fairness_store_pair`) |
+| Same loop with every address and data of B sent 2 cycles after the dispatch response | at least 85 % of solo | 99.1 % and 99.0 % in the simulator, 98.9 % and 99.0 % in Verilator | `make test` (`fairness_pair_late2`) |
+| Same loop, 4 cycles after the dispatch response | at least 85 % of solo | 98.8 % and 98.7 % in the simulator, 98.8 % and 98.7 % in Verilator | `make test` (`fairness_pair_late4`) |
+| Same loop, the address and the data of each op drawn 1 or 2 cycles after the dispatch response | at least 85 % of solo | 98.9 % and 98.8 % in the simulator, 99.0 % and 98.8 % in Verilator (seed 1) | `make test` (`fairness_pair_drawn`) |
 | Thread B's committed-load rate beside A's load that leaves a wait hint in every instance; B runs 3,000 loads of its own words | at least 85 % of solo | 93.7 % and 93.6 % in the simulator, 93.5 % and 93.6 % in Verilator (each thread as B, 1.987 loads per cycle alone), B's `disp_ready` never low | `make test` (`hint_fairness`) |
 | Completed and committed stores per cycle, one store a cycle | at least 0.9 | 1.000 and 1.000 on each thread | `make test` (`store_stream`) |
 | Committed memory ops per cycle, `ld; sd; addi; addi; bne` | none | 0.285 on one thread, 0.567 on two (0.566 in Verilator) | `make test` (`ld_st_loop`) |
-| Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle | `make test` (`pool_corner`) |
+| Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle, the other thread passing half of a queue 129 to 138 cycles after the last take near the minimum of the thread at its minimum | `make test` (`pool_corner`) |
+| Room offered by the split of the pool and the contention cap (`doc/interface.rst`, Section 4.1) | as specified in every cycle the specification decides | held in every test (room check of the dispatch model), and proved for the room unit at both queue sizes | `make test`, `make formal` |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
 | RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.3 % of branches (110 counted runs) | `make coverage` |
 | Test-plan cover points | every point hit or listed as unreachable | 180 of 181 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
-| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +140.6 ps with the 5 % synthesis margin (oldest-load path into the LQ's training register), +107.8 ps by the layout estimate | `make synth` |
-| Cells, area, flops | none | 316,272 cells, 52,176 um2, 51,382 flops (10,662 of them in the store index table), 2 SRAM macros | `make synth` |
-| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +258.9, +599.5, +416.7, +1154.4, +197.6, +140.6, +356.6, +185.1, +648.6, +671.1 ps | `make synth` |
-| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 372,363 of 372,363 nets routed, 0 router DRC violations; setup +110.7 ps (WC) and +949.7 ps (BC), hold +48.0 ps (WC) and +17.2 ps (BC) | `make layout` (part of `make pnr`) |
-| Reset tree built in layout | recovery and removal met at both corners | 901 buffers and inverters in 34 levels to 21,572 reset pins; recovery +607.8 and +1549.0 ps, removal +341.2 and +168.7 ps (WC and BC) | `make layout` |
-| Layout area, cells, power | none | 57,160 um2 at 55 % utilization, 367,283 cells besides fill, decap and tap cells, 2 SRAM macros; 43.0 mW (WC) and 67.9 mW (BC) at the timer's default switching activity | `make layout` |
-| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 245 s | `make equiv-routed` (part of `make pnr`) |
-| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,731 samples after reset | `make gatesim` (part of `make pnr`) |
+| Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +43.2 ps with the 5 % synthesis margin (the AMO ALU's add into its result register), +17.6 ps by the layout estimate | `make synth` |
+| Cells, area, flops | none | 317,028 cells, 52,224 um2, 51,411 flops (10,662 of them in the store index table), 2 SRAM macros | `make synth` |
+| Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +428.5, +625.8, +327.8, +1137.9, +147.2, +205.3, +350.5, +191.5, +462.1, +553.5 ps | `make synth` |
+| Layout at 400 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 375,374 of 375,374 nets routed, 0 router DRC violations; setup +141.8 ps (WC) and +964.7 ps (BC), hold +54.7 ps (WC) and +18.6 ps (BC) | `make layout` (part of `make pnr`) |
+| Reset tree built in layout | recovery and removal met at both corners | 906 buffers and inverters in 28 levels to 21,600 reset pins; recovery +991.0 and +1726.7 ps, removal +383.5 and +182.3 ps (WC and BC) | `make layout` |
+| Layout area, cells, power | none | 57,337 um2 at 55 % utilization, 370,289 cells besides fill, decap and tap cells, 2 SRAM macros; 39.0 mW (WC) and 61.4 mW (BC) at the timer's default switching activity | `make layout` |
+| Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 171 s | `make equiv-routed` (part of `make pnr`) |
+| Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,693 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
 | Formal proofs | pass | 9 of 9 in 202 s on two cores, the allocator's free lists 147 s | `make formal` |
 | CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 2,889 s, pinned to two cores, on the RTL and tests of this revision (the run's revision differs from this one only in documents and in the recorded mutant results); `make formal` 202 s and `make mutants` 119 s of it | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
+
+`make synth`, `make layout` and `make gatesim` ran on the revision before a
+change to one generate branch of the room unit, which only minimums below
+three elaborate, so the full-size design is the same. `make equiv-routed`
+compared that routed netlist with the RTL of this revision.
 
 Area and slack by unit are printed by `make synth` in
 `build/synth/summary.txt`. The largest units are the store queue (123,102
@@ -315,6 +328,18 @@ test.
 - A floor is not lowered when a flush removes the store that set it, and
   stays until the drain passes that tag, so after a flush the table may
   refuse more stores than it needs to.
+- A thread contends for a queue for 128 cycles after a take that leaves it
+  holding at least its minimum less one. A thread that takes and returns
+  one entry near its minimum at least every 128 cycles, without using the
+  pool, therefore holds the other thread at half of the queue. A review's
+  model put the loss of a thread limited by its entries at about a third of
+  its takes (row P10 of `doc/design_review.rst`).
+- A thread that stops taking entries for longer than 128 cycles, or for 116
+  to 127 cycles when its first new takes are below that level, lets the
+  other thread take the pool back, and gets it again only as the other
+  thread's entries drain. In a review's model, B with pauses of 150 cycles
+  every 600 kept 84.2 % of its solo rate beside A (rows P11 and P12). No
+  test of the suite pauses the load thread in this way.
 - The SQ unit test draws its words from 16 per thread, so it never varies
   the word-address bits that form the partial tag. A fault in the partial
   tag is found only by the table's unit test and the top-level tests.
