@@ -110,8 +110,8 @@ row names the make target that measured it.
 | Each thread reaches its minimum beside the other's maximum | 16 LQ, 12 SQ | reached in every episode, one and two ops a cycle, the other thread passing half of a queue 129 to 138 cycles after the last take near the minimum of the thread at its minimum | `make test` (`pool_corner`) |
 | Room offered by the split of the pool and the contention cap (`doc/interface.rst`, Section 4.1) | as specified in every cycle the specification decides | held in every test (room check of the dispatch model), and proved for the room unit at both queue sizes | `make test`, `make formal` |
 | Oldest load of a thread selected once ready | within 4 cycles | held in every test (top-level checker), proved at 8 LQ entries with the atomics' holds free | `make test`, `make formal` |
-| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.3 % of branches (110 counted runs) | `make coverage` |
-| Test-plan cover points | every point hit or listed as unreachable | 180 of 181 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.7 % of lines, 94.4 % of branches (113 counted runs) | `make coverage` |
+| Test-plan cover points | every point hit or listed as unreachable | 188 of 189 hit, 1 unreachable with its reason (`dv/README.rst`, Section 8) | `make coverage` |
 | Worst setup slack, slow corner, 2.5 ns | 0 ps or more | +43.2 ps with the 5 % synthesis margin (the AMO ALU's add into its result register), +17.6 ps by the layout estimate | `make synth` |
 | Cells, area, flops | none | 317,028 cells, 52,224 um2, 51,411 flops (10,662 of them in the store index table), 2 SRAM macros | `make synth` |
 | Named paths: dispatch D2, select, c2 SQ read and compare, LQ search, flags, oldest-select, flush reclamation, index-table update, read and candidate choice | 0 ps or more | +428.5, +625.8, +327.8, +1137.9, +147.2, +205.3, +350.5, +191.5, +462.1, +553.5 ps | `make synth` |
@@ -121,8 +121,8 @@ row names the make target that measured it.
 | Routed netlist equal to the RTL | proved | equivalent, 713 points compared (607 outputs, 106 macro pins), 171 s | `make equiv-routed` (part of `make pnr`) |
 | Synthesized netlist, one test from X | passes, every control output known after reset | `rand_mix` seed 1 passes, no unknown control output in 1,693 samples after reset | `make gatesim` (part of `make pnr`) |
 | Mutants killed | 30 one-line faults, each killed or at most two waived as equivalent | 35 of 36 killed, 1 waived as equivalent (30 in the first draw, 6 later on the store index table) | `make mutants` |
-| Formal proofs | pass | 9 of 9 in 202 s on two cores, the allocator's free lists 147 s | `make formal` |
-| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 2,889 s, pinned to two cores, on the RTL and tests of this revision (the run's revision differs from this one only in documents and in the recorded mutant results); `make formal` 202 s and `make mutants` 119 s of it | `.ci/run` restricted to two cores |
+| Formal proofs | pass | 10 of 10 in 129 s on two cores, the allocator's free lists 89 s, the dispatch room 15 s | `make formal` |
+| CI run (`.ci/run` on a clean clone, empty HOME, two cores) | about half an hour | passed in 2,220 s, pinned to two cores, on the RTL of this revision (the run's revision differs from this one in documents, in the recorded mutant results and in one include that the room checker and its proof now share); `make formal` 129 s and `make mutants` 74 s of it | `.ci/run` restricted to two cores |
 | Protocol models | pass, each run under 5 minutes | all pass (the model without the SC exemption reproduces its counterexample), the longest run 252 s, 587 s of checking in all, on 4 cores | `make model` |
 
 `make synth`, `make layout` and `make gatesim` ran on the revision before a
@@ -372,10 +372,10 @@ test.
   variation derate or hold uncertainty. KLayout DRC, LVS and IR drop are not
   run.
 - The half-hour aim of CI is not met. A `.ci/run` from a clean clone with
-  an empty HOME, pinned to two cores, passed in 2,889 s. The cache's share is
+  an empty HOME, pinned to two cores, passed in 2,220 s. The cache's share is
   about ten minutes, and the LSU's tests and coverage are most of the rest.
-  The three windowed fairness tests each run about 120 s in each Verilator
-  build.
+  The six windowed fairness tests each run about 120 s to 150 s in each
+  Verilator build.
 - Some logic is repeated. The address stages of
   `nas_ldpipe_ag` and `nas_sq_operand` share their register pattern, and
   the predictor's training sequence and its hint engine each form the
