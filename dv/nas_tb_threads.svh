@@ -468,7 +468,7 @@
     endfunction
 
     function int half_of(int q);
-      return q == 0 ? LQ_ENTRIES / 2 : SQ_ENTRIES / 2;
+      return rob.queue_entries(q) / 2;
     endfunction
 
     function int held_in(int q, int t);
@@ -643,10 +643,10 @@
           end
           contest = round_kind != ROUND_COMMIT_MIN && contest_op != null &&
                     next_kind(low_thread) == want && next_kind(high_thread) == want &&
-                    held_before[low_thread] >= (contest_store ? SQ_MIN : LQ_MIN) &&
+                    held_before[low_thread] >= rob.queue_least(q) &&
                     held_before[high_thread] >= half_of(q) &&
                     held_before[low_thread] + held_before[high_thread] ==
-                    (contest_store ? SQ_ENTRIES : LQ_ENTRIES);
+                    rob.queue_entries(q);
         end
       endcase
       stage = 5;
@@ -746,7 +746,7 @@
       int half;
       fill_rate     = episode - MIN_EPISODES < 2 ? 1 : 2;
       contest_store = episode % 2 == 1;
-      half          = contest_store ? SQ_ENTRIES / 2 : LQ_ENTRIES / 2;
+      half          = half_of(contest_store ? 1 : 0);
       for (int t = 0; t < THREADS; t++) begin
         rob.withhold[t] = 1'b1;
         rob.disp_max[t] = fill_rate;
@@ -764,12 +764,12 @@
 
     function void pool_equal_check_fill();
       int half;
-      half = contest_store ? SQ_ENTRIES / 2 : LQ_ENTRIES / 2;
+      half = half_of(contest_store ? 1 : 0);
       for (int t = 0; t < THREADS; t++)
-        if ((contest_store ? rob.held_sq[t] : rob.held_lq[t]) != half) begin
+        if (held_in(contest_store ? 1 : 0, t) != half) begin
           stop($sformatf("episode %0d (%0d ops a cycle): threads hold %0d and %0d %s entries, expected %0d each",
-                         episode, fill_rate, contest_store ? rob.held_sq[0] : rob.held_lq[0],
-                         contest_store ? rob.held_sq[1] : rob.held_lq[1],
+                         episode, fill_rate, held_in(contest_store ? 1 : 0, 0),
+                         held_in(contest_store ? 1 : 0, 1),
                          contest_store ? "SQ" : "LQ", half));
           return;
         end
@@ -793,11 +793,9 @@
     // offered one.
     function void pool_equal_open();
       int q;
-      int least;
       bit [2:0] want;
       q     = contest_store ? 1 : 0;
       want  = contest_store ? KIND_STORE : KIND_LOAD;
-      least = contest_store ? SQ_MIN : LQ_MIN;
       for (int t = 0; t < THREADS; t++) begin
         held_before[t] = held_in(q, t);
         open_ptr[t]    = rob.disp_ptr[t];
